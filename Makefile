@@ -1,0 +1,60 @@
+# gaur-xpf build and test targets
+
+include tools/tools.mk
+
+BUILDS       := large small
+BUILD_DIR    := build
+JOBS         ?= $(shell nproc)
+TEST_ONLY    ?=
+export SIM_TEMPLATE
+
+.PHONY: all lint lint-verilator lint-slang test elab synth mutants mutants-draw coverage clean
+
+all: lint test elab
+
+# Lint every shipped build with Verilator and slang
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for build in $(BUILDS); do \
+	  echo "lint: Verilator, $$build build"; \
+	  verilator --lint-only -Wall --top-module gx_xpf dv/lint/waivers.vlt \
+	    -f rtl/gx_$$build.f -f rtl/ram/models.f || exit 1; \
+	done
+	@echo "lint: Verilator clean on $(BUILDS)"
+
+lint-slang:
+	@for build in $(BUILDS); do \
+	  echo "lint: slang, $$build build"; \
+	  slang --quiet --top gx_xpf -f rtl/gx_$$build.f -f rtl/ram/models.f || exit 1; \
+	done
+	@echo "lint: slang clean on $(BUILDS)"
+
+# Unit and top-level tests, directed and random on fixed seeds
+test:
+	python3 dv/regress.py --jobs $(JOBS) --only '$(TEST_ONLY)'
+
+# Synthesis reads the whole design and refuses latches, loops and bad nets
+elab:
+	@for build in $(BUILDS); do \
+	  echo "elab: $$build build"; \
+	  $(ELAB_CMD) $(ELAB_TOP_OPT) gx_xpf \
+	    $(foreach model,$(shell cat rtl/ram/models.f),$(ELAB_OURS_OPT) $(model)) \
+	    -f rtl/gx_$$build.f || exit 1; \
+	done
+	@echo "elab: no latch, loop, undriven or multiply driven net in $(BUILDS)"
+
+# Full-size synthesis and timing of the large build, and the lexer alone
+synth:
+	$(SYNTH_CMD) large gx_xpf $(BUILD_DIR)/synth
+	$(SYNTH_CMD) large gx_lex $(BUILD_DIR)/synth
+
+# Planted one-line faults, each run against the test named in its row
+mutants:
+	python3 dv/mutants/run_mutants.py --jobs $(JOBS)
+
+mutants-draw:
+	python3 dv/mutants/draw_mutants.py
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,156 @@
+#!/usr/bin/env python3
+"""Regression runner for the unit and top-level tests."""
+
+import argparse
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed\b", re.M)
+
+
+def read_table(path):
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                rows.append(line)
+    return rows
+
+
+def load_tests(path):
+    tests = []
+    for row in read_table(path):
+        fields = shlex.split(row)
+        if len(fields) < 5:
+            sys.exit(f"regress: bad test line: {row}")
+        name, build, top, seed, lists = fields[:5]
+        tests.append({
+            "name": name,
+            "build": build,
+            "top": top,
+            "seed": seed,
+            "lists": lists.split(","),
+            "args": fields[5:],
+        })
+    return tests
+
+
+def load_known(path):
+    known = {}
+    if os.path.exists(path):
+        for row in read_table(path):
+            name, _, reason = row.partition(" ")
+            known[name] = reason.strip()
+    return known
+
+
+def expand_lists(test):
+    words = []
+    build = test["build"]
+    for item in test["lists"]:
+        if item == "@design":
+            words += ["-f", f"rtl/gx_{build}.f", "-f", "rtl/ram/models.f"]
+        elif item == "@checkers":
+            words += ["-f", "dv/checkers/checkers.f"]
+        elif item == "@build":
+            words += ["-f", f"rtl/build_{build}.f"]
+        else:
+            words += ["-f", item]
+    return words
+
+
+def run_one(test, template, build_dir, timeout):
+    log_path = os.path.join(build_dir, f"{test['name']}.log")
+    command = template.format(
+        files=" ".join(shlex.quote(w) for w in expand_lists(test)),
+        top=test["top"],
+        seed=test["seed"],
+        args=" ".join(shlex.quote(a) for a in test["args"]),
+    )
+    start = time.time()
+    try:
+        result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True,
+                                text=True, timeout=timeout)
+        output = result.stdout + result.stderr
+        code = result.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = (expired.stdout or b"").decode(errors="replace") if isinstance(
+            expired.stdout, bytes) else (expired.stdout or "")
+        output += f"\nregress: wall-clock limit of {timeout} s reached\n"
+        code = -1
+    elapsed = time.time() - start
+    with open(log_path, "w") as handle:
+        handle.write(f"# {command}\n")
+        handle.write(output)
+    found = SUMMARY.findall(output)
+    if code != 0:
+        verdict, why = "FAIL", f"exit code {code}"
+    elif not found:
+        verdict, why = "FAIL", "no summary line"
+    else:
+        passed, failed = (int(x) for x in found[-1])
+        if failed:
+            verdict, why = "FAIL", f"{passed} passed, {failed} failed"
+        elif passed == 0:
+            verdict, why = "FAIL", "no check ran"
+        else:
+            verdict, why = "PASS", f"{passed} passed"
+    return test["name"], verdict, why, elapsed, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--known", default="dv/known_failures.list")
+    parser.add_argument("--template", default=os.environ.get("SIM_TEMPLATE", ""))
+    parser.add_argument("--build-dir", default="build/regress")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--only", default="", help="regular expression on test names")
+    args = parser.parse_args()
+
+    if not args.template:
+        sys.exit("regress: no simulator command (SIM_TEMPLATE) given")
+    tests = load_tests(os.path.join(ROOT, args.list))
+    if args.only:
+        tests = [t for t in tests if re.search(args.only, t["name"])]
+    if not tests:
+        sys.exit("regress: no test selected")
+    known = load_known(os.path.join(ROOT, args.known))
+    build_dir = os.path.join(ROOT, args.build_dir)
+    os.makedirs(build_dir, exist_ok=True)
+
+    print(f"regress: {len(tests)} tests, {args.jobs} at a time", flush=True)
+    results = []
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, t, args.template, build_dir, args.timeout) for t in tests]
+        for future in futures:
+            name, verdict, why, elapsed, log_path = future.result()
+            if verdict == "FAIL" and name in known:
+                verdict = "KNOWN"
+            print(f"{verdict:5} {name:32} {elapsed:7.1f} s  {why}", flush=True)
+            results.append((name, verdict, why, log_path))
+
+    passed = sum(1 for r in results if r[1] == "PASS")
+    failed = [r for r in results if r[1] == "FAIL"]
+    expected = [r for r in results if r[1] == "KNOWN"]
+    for name, _, _, log_path in failed:
+        print(f"regress: failed {name}, log {os.path.relpath(log_path, ROOT)}")
+    for name, _, _, _ in expected:
+        print(f"regress: known issue {name}: {known[name]}")
+    for name in sorted(set(known) & {r[0] for r in results if r[1] == "PASS"}):
+        print(f"regress: {name} is listed as a known issue but passed")
+    print(f"regress: {len(expected)} known issues")
+    print(f"{passed} passed, {len(failed)} failed")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,2 @@
++define+GX_BUILD_LARGE
++incdir+rtl/include

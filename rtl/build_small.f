@@ -1,0 +1,2 @@
++define+GX_BUILD_SMALL
++incdir+rtl/include
