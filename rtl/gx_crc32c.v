@@ -36,7 +36,7 @@ module gx_crc32c #(
     end
     crc_out = crc_in;
     for (byte_index = 1; byte_index <= NB; byte_index = byte_index + 1) begin
-      if (count == byte_index) crc_out = partial[byte_index];
+      if ({29'd0, count} == byte_index) crc_out = partial[byte_index];
     end
   end
 
