@@ -1,5 +1,4 @@
-// Register unit testbench, from the repository root (GX_BUILD_SMALL for the small build):
-// poppy sim -f dv/unit/csr/csr.f +define+GX_BUILD_LARGE --top tb_gx_csr --seed 1
+// Register unit testbench, top tb_gx_csr: make test TEST_ONLY=csr_unit
 +incdir+rtl/include
 rtl/gx_csr.v
 dv/checkers/gx_csr_chk.sv
