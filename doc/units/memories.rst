@@ -1,0 +1,263 @@
+Memories
+========
+
+Every memory of the design goes through one of two wrappers in ``rtl/ram``.
+``gx_ram_1rw`` has one port that reads or writes, and ``gx_ram_1r1w`` has one
+read port and one write port. Both take the parameters ``DEPTH``, ``WIDTH``
+and ``AW`` and behave the same whatever they are built from.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Both wrappers
+   * - Read latency
+     - A read requested in cycle t returns ``rdata`` in cycle t+2
+   * - Read data
+     - Driven from a register, and held until the next read returns
+   * - Write
+     - A write requested in cycle t is seen by every read requested in cycle
+       t+1 or later
+   * - Collision (``gx_ram_1r1w``)
+     - A read and a write of one address requested in the same cycle return
+       the old contents
+
+Flops or macros
+---------------
+
+An array of up to 4,096 bits stays in flops. The request is registered, the
+array is read or written on the next edge, and the read lands in ``rdata``.
+
+A larger array is tiled from ASAP7 macros: the one-port fakeram7 and fakeram
+macros for ``gx_ram_1rw``, and the fakeregfile macros for ``gx_ram_1r1w``.
+All of them register their address and data on the clock edge and deliver
+read data one cycle later. The wrapper drives the macros straight from the
+request, registers the bank that was read, and registers the selected read
+data into ``rdata``, which gives the same two cycles as the flop version.
+
+.. list-table:: Tiling
+   :header-rows: 1
+
+   * - Part
+     - How it is built
+   * - Banks in depth
+     - The address bits above the macro's depth select one bank, whose chip
+       enable alone is raised. The bank read is registered with the request
+       and drives an AND-OR mux in front of ``rdata``
+   * - Slices in width
+     - The macros of one bank sit side by side. Write data above ``WIDTH``
+       is tied to zero and those read bits are not used
+   * - Hold
+     - ``rdata`` loads only in the cycle after a read, so it does not depend
+       on what a macro's output does after a write or while it is idle
+   * - Write mask
+     - The fakeregfile write mask is tied to all ones. The liberty files do
+       not state its sense, and the wrapper takes a set bit to mean "write"
+
+Choosing a macro
+~~~~~~~~~~~~~~~~
+
+Constant functions in each wrapper pick one macro shape per instance. For
+every available shape they count the macros needed
+(``ceil(DEPTH / depth) * ceil(WIDTH / width)``) and take the shape with the
+least ``count * (area + 300)``, where the area is the cell area from the
+shape's liberty file in square microns and 300 stands for the halo and
+routing that every macro adds. The first shape in the list wins a tie. The
+overhead term keeps the rule from picking dozens of small macros to save a
+few percent of area.
+
+Collisions in the register files
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A same-cycle read and write of one address reach the macro on the same edge.
+The wrapper relies on the macro's read returning the old contents then, as
+the project's model does. The liberty files do not describe this case, so
+you must confirm it with the macro's own data before tape-out.
+
+Simulation models
+-----------------
+
+``rtl/ram/models`` holds a behavioural model of each macro, listed in
+``rtl/ram/models.f``. The models are for simulation only and are not part of
+the synthesis file list, where the macros are black boxes with their liberty
+files. They start with unknown contents. A one-port model makes its output
+unknown after a write, which the wrapper never passes on. A register file
+model writes the bits whose mask bit is set and returns old data on a
+collision.
+
+Macros per build
+----------------
+
+The table gives the shape that the rule picks for each memory the units
+instantiate, and the number of macros. It was worked out from the units'
+wrapper parameters with the rule above. The flop arrays are listed too.
+
+.. list-table:: Large build
+   :header-rows: 1
+
+   * - Unit
+     - Memory
+     - Instances x words x bits
+     - Macro
+     - Macros
+   * - gx_sym
+     - name hash
+     - 2 x 2,048 x 184
+     - fakeram7_2048x39, 1 x 5 each
+     - 10
+   * - gx_sym
+     - name store
+     - 1 x 16,384 x 64
+     - fakeram7_2048x39, 8 x 2
+     - 16
+   * - gx_sym
+     - name ring
+     - 1 x 64 x 64
+     - flops
+     - 0
+   * - gx_sym
+     - tag stack
+     - 1 x 256 x 54
+     - fakeram_256x64
+     - 1
+   * - gx_prd
+     - predicate hash
+     - 2 x 512 x 112
+     - fakeram_256x128, 2 x 1 each
+     - 4
+   * - gx_prd
+     - predicate values
+     - 1 x 2,048 x 275
+     - fakeram7_2048x39, 1 x 8
+     - 8
+   * - gx_nfa
+     - state headers
+     - 2 x 8,192 x 51
+     - fakeram7_2048x39, 4 x 2 each
+     - 16
+   * - gx_nfa
+     - transition buckets
+     - 2 x 8,192 x 293
+     - fakeram7_2048x39, 4 x 8 each
+     - 64
+   * - gx_stk
+     - dedup table
+     - 2 x 8,192 x 17
+     - fakeregfile_128x64, 64 x 1 each
+     - 128
+   * - gx_stk
+     - state list
+     - 1 x 2,305 x 60
+     - fakeregfile_128x64, 19 x 1
+     - 19
+   * - gx_res
+     - accept map
+     - 1 x 4,096 x 32
+     - fakeram7_2048x39, 2 x 1
+     - 2
+   * - gx_res
+     - query list
+     - 1 x 4,096 x 70
+     - fakeram7_2048x39, 2 x 2
+     - 4
+   * - gx_res
+     - level-two bitmap
+     - 2 x 64 x 64
+     - flops
+     - 0
+
+The large build uses 272 macros: 120 fakeram7_2048x39, 4 fakeram_256x128,
+1 fakeram_256x64 and 147 fakeregfile_128x64.
+
+.. list-table:: Small build
+   :header-rows: 1
+
+   * - Unit
+     - Memory
+     - Instances x words x bits
+     - Macro
+     - Macros
+   * - gx_sym
+     - name hash
+     - 2 x 256 x 160
+     - fakeram_256x64, 1 x 3 each
+     - 6
+   * - gx_sym
+     - name store
+     - 1 x 2,048 x 64
+     - fakeram7_2048x39, 1 x 2
+     - 2
+   * - gx_sym
+     - name ring, tag stack
+     - 64 x 64, 64 x 51
+     - flops
+     - 0
+   * - gx_prd
+     - predicate hash
+     - 2 x 64 x 100
+     - fakeram7_128x64, 1 x 2 each
+     - 4
+   * - gx_prd
+     - predicate values
+     - 1 x 256 x 272
+     - fakeram_256x64, 1 x 5
+     - 5
+   * - gx_nfa
+     - state headers
+     - 1 x 1,024 x 42
+     - fakeram_256x64, 4 x 1
+     - 4
+   * - gx_nfa
+     - transition buckets
+     - 1 x 1,024 x 233
+     - fakeram7_256x256, 4 x 1
+     - 4
+   * - gx_stk
+     - dedup table
+     - 2 x 1,024 x 17
+     - fakeregfile_128x64, 8 x 1 each
+     - 16
+   * - gx_stk
+     - state list
+     - 1 x 577 x 24
+     - fakeregfile_128x64, 5 x 1
+     - 5
+   * - gx_res
+     - accept map
+     - 1 x 512 x 29
+     - fakeram7_256x32, 2 x 1
+     - 2
+   * - gx_res
+     - query list
+     - 1 x 512 x 70
+     - fakeram_256x128, 2 x 1
+     - 2
+   * - gx_res
+     - level-two bitmap
+     - 2 x 8 x 64
+     - flops
+     - 0
+
+The small build uses 50 macros.
+
+The one-read one-write memories dominate the large build's count, because the
+deepest register file holds 128 words. The dedup table alone takes 128
+macros with 47 of every 64 bits unused. Packing several entries into one
+64-bit word in ``gx_stk``, or a deeper register file macro, would cut that
+count. A deep bank also means a wide output mux: the dedup table's 64 banks
+feed a 64-way mux in front of ``rdata``.
+
+Testing
+-------
+
+``dv/unit/ram`` runs random reads and writes against both wrappers in eleven
+shapes and compares every cycle's ``rdata`` with a behavioural array, once a
+read has returned written data. The shapes cover flop arrays of odd size and
+of exactly 4,096 bits, and macro tilings in depth, in width and in both, with
+odd depths and widths. The one-read one-write shapes favour a few addresses,
+so same-cycle reads and writes of one address occur about a hundred times a
+run. Run the simulator from the repository root with the file list
+``dv/unit/ram/ram.f`` and top ``tb_ram``.

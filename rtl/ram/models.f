@@ -1,0 +1,18 @@
+rtl/ram/models/fakeram7_128x64.v
+rtl/ram/models/fakeram7_2048x39.v
+rtl/ram/models/fakeram7_256x256.v
+rtl/ram/models/fakeram7_256x32.v
+rtl/ram/models/fakeram7_256x34.v
+rtl/ram/models/fakeram7_64x21.v
+rtl/ram/models/fakeram7_64x25.v
+rtl/ram/models/fakeram7_64x256.v
+rtl/ram/models/fakeram7_64x28.v
+rtl/ram/models/fakeram_256x128.v
+rtl/ram/models/fakeram_256x64.v
+rtl/ram/models/fakeram_32x46.v
+rtl/ram/models/fakeram_512x8.v
+rtl/ram/models/fakeram_64x20.v
+rtl/ram/models/fakeram_64x22.v
+rtl/ram/models/fakeregfile_128x64.v
+rtl/ram/models/fakeregfile_32x46.v
+rtl/ram/models/fakeregfile_64x64.v
