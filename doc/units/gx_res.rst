@@ -1,0 +1,180 @@
+gx_res: result unit
+===================
+
+``gx_res`` turns the accept events of ``gx_nfa`` into one result packet per
+document. It looks up each accepting state's query list, sets the list's
+query IDs in a match bitmap, and at the document end sends the header at once
+and then walks the bitmap to send the IDs in ascending order. The unit is
+split into ``gx_res`` (input, lists, bitmap fill, table access) and
+``gx_res_out`` (walk, ID pairing, output stream).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``gx_nfa_ae_valid``, ``gx_res_ae_ready``
+     - in, out
+     - 1, 1
+     - Accept event handshake. Ready depends on registers only
+   * - ``gx_nfa_ae_kind``, ``_state``, ``_off``, ``_status``, ``_code``
+     - in
+     - 2, ``GX_QID_W``, 25, 2, 4
+     - ``ACCEPT`` with its state, ``DOC_END``, or ``EXC`` with its violation
+   * - ``m_axis_tdata``, ``m_axis_tlast``, ``m_axis_tvalid``, ``m_axis_tready``
+     - out, out, out, in
+     - 32, 1, 1, 1
+     - Result stream, driven from a four-entry FIFO
+   * - ``gx_csr_tbl_*``, ``gx_res_tbl_ack``, ``gx_res_tbl_rdata``
+     - in, out
+     - see the table bus
+     - Selects 10 (accept map) and 11 (query list)
+   * - ``gx_res_idle``
+     - out
+     - 1
+     - No event, document or result word is inside the unit
+   * - ``gx_res_ready``
+     - out
+     - 1
+     - The post-reset sweep is done
+   * - ``gx_res_done``, ``_status``, ``_code``, ``_count``
+     - out
+     - 1, 2, 4, 13
+     - One pulse in the cycle after a header word is transferred. The code
+       is zero for OK and the count is zero otherwise
+
+Pipeline
+--------
+
+Every event takes the same in-order path, so a document end always follows
+the updates of its own accepts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - P0
+     - The event is taken. An ``ACCEPT`` reads the accept map at its state
+   * - P1, P2
+     - The event waits for the accept map entry, which is pushed with it into
+       a four-entry event FIFO
+   * - Issue
+     - The FIFO head starts once the buffer of its document is free. An
+       ``ACCEPT`` reads the query list at its first item, an ``EXC`` is
+       recorded if it is the document's first, and a ``DOC_END`` closes the
+       buffer and switches to the other one
+   * - Q1, Q2
+     - The item waits for the query list
+   * - U0
+     - The item's word is read from the level-two buffer and its summary bit
+       is sampled. An item whose word index lies past the bitmap is dropped
+   * - U1, U2
+     - The stored word (zero when the summary bit was clear) is merged with
+       the mask and written back, and the summary bit is set. A document end
+       reaching U2 hands its buffer to the walk
+   * - U3
+     - A first item that found all its mask bits clear adds the list's query
+       count to the document's count and releases a waiting multi-item list
+
+A list with one item takes one issue cycle, so single-item lists run at one
+accept event a cycle. A list with more items issues its first item and waits
+about five cycles for that item's verdict. When the list was already taken,
+the rest is skipped, and otherwise the remaining items are issued one a cycle.
+A document end is therefore delayed by the items issued ahead of it, and the
+header follows about ten cycles after a document end that meets an empty
+pipeline.
+
+Bitmap
+------
+
+Each of the two buffers holds ``GX_L2_WORDS`` words of 64 bits in a
+``gx_ram_1r1w`` (4,096 bits in the large build, so flops) and
+``GX_L2_WORDS`` summary bits in flops. A summary bit is set only by a write
+with a non-zero mask, so a set summary bit always stands for a non-zero word.
+A word whose summary bit is clear is taken as zero and is never read, so
+contents left by reset, by power-up or by an aborted walk cannot reach a
+result.
+
+One document fills one buffer while the walk empties the other. The issue
+stage waits only when the next document's buffer is still being walked, and
+this is the only case in which the input stalls apart from a full event FIFO.
+
+Read-modify-write hazards
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A U0 read sees every write requested at least one cycle earlier. The two
+writes requested in the two cycles before an item reaches U2 are kept with
+their buffer, word and data, and the newer matching one replaces the stored
+word. The summary bit sampled at U0 covers the same writes as the read, so
+the two always agree.
+
+Output
+------
+
+At the hand-over the header is built from the sequence number, the status and
+either the count or the code. For an OK document the walk picks the lowest
+set summary bit each cycle, reads that word and writes zero to it in the same
+cycle (the read returns the old contents), and clears the summary bit. The
+words go through a four-entry FIFO to the pairing stage, which takes the two
+lowest bits of the current word each cycle. An odd ID is held as a partner
+for the next word, and the last one is padded with 0xFFFF. The pairing
+chooses bit masks, and the IDs are encoded one stage later to keep the
+priority logic and the encoders in separate cycles. The word counts that the
+pairing needs are computed when a word enters the FIFO and when a word is
+reduced, so the pairing decision uses registered flags only.
+
+A failed document sends the header and the offset word, and the walk clears
+its buffer at one word a cycle without reading. The header of an OK document
+carries ``tlast`` when its buffer has no summary bit set. ``tlast`` of every
+other packet is set on the word that empties the walk, so the packet length
+always agrees with the bitmap.
+
+Table access
+------------
+
+A request on select 10 or 11 is served only from the idle state. The memory
+port is taken from the datapath for that one cycle, which is safe because
+the control unit raises requests only while the block is drained. A write
+stores the entry's low bits. A read returns the entry zero-extended with
+``gx_res_tbl_ack``, three cycles after the request. Other selects get no
+answer.
+
+Reset
+-----
+
+Reset clears the control state, drops any packet part way out, sets the
+sequence number to zero and starts the sweep, which writes zero to every word
+of both buffers in ``GX_L2_WORDS`` cycles. ``gx_res_ready`` rises when it
+ends, and until then ``gx_res_ae_ready`` and ``m_axis_tvalid`` stay low.
+
+Verification notes
+------------------
+
+The bound checker ``gx_res_chk`` covers the output handshake, the table ack
+pulse and zero read data, the event, word and output FIFOs, the separation
+of the filled and walked buffers, the rule that a busy buffer takes no item,
+and the sweep.
+
+The unit test in ``dv/unit/res`` loads a random query set over the table
+bus, with one state whose list has an item in every word and states whose
+list is a single item, and drives documents of random accepts, first and
+repeated violations, and back-pressure. Its expected packets come from the
+query sets alone. It checks the header latency with the output always ready
+(at most 12 cycles), one single-item accept a cycle, a reset part way through
+a packet, and read-back of both tables. Run it with a random start state to
+exercise the summary-bit rule.
+
+Keep in mind when you check results:
+
+* The count in the header is the sum of the accept map counts of the lists
+  taken, and the IDs come from the bitmap. Both agree only for a consistent
+  image, in which every query belongs to one list and the count field equals
+  the number of mask bits.
+* A list is judged taken when any bit of its first item is already set.
+* An accept map entry with an item count of zero is treated as one item.

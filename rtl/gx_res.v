@@ -1,0 +1,638 @@
+// Result unit
+module gx_res (
+    clk,
+    rst_n,
+    gx_nfa_ae_valid,
+    gx_nfa_ae_kind,
+    gx_nfa_ae_state,
+    gx_nfa_ae_off,
+    gx_nfa_ae_status,
+    gx_nfa_ae_code,
+    gx_res_ae_ready,
+    m_axis_tdata,
+    m_axis_tlast,
+    m_axis_tvalid,
+    m_axis_tready,
+    gx_csr_tbl_req,
+    gx_csr_tbl_we,
+    gx_csr_tbl_sel,
+    gx_csr_tbl_addr,
+    gx_csr_tbl_wdata,
+    gx_res_tbl_ack,
+    gx_res_tbl_rdata,
+    gx_res_idle,
+    gx_res_ready,
+    gx_res_done,
+    gx_res_done_status,
+    gx_res_done_code,
+    gx_res_done_count
+);
+
+  // Take the shared definitions, most of which this unit does not use
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gx_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire gx_nfa_ae_valid;
+  input wire [1:0] gx_nfa_ae_kind;
+  input wire [GX_QID_W-1:0] gx_nfa_ae_state;
+  input wire [GX_OFF_W-1:0] gx_nfa_ae_off;
+  input wire [1:0] gx_nfa_ae_status;
+  input wire [3:0] gx_nfa_ae_code;
+  output wire gx_res_ae_ready;
+  output wire [31:0] m_axis_tdata;
+  output wire m_axis_tlast;
+  output wire m_axis_tvalid;
+  input wire m_axis_tready;
+  input wire gx_csr_tbl_req;
+  input wire gx_csr_tbl_we;
+  input wire [3:0] gx_csr_tbl_sel;
+  // The address is range-checked upstream, so only the table bits are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [GX_TBL_ADDR_W-1:0] gx_csr_tbl_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Entry bits above the table width are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [GX_TBL_DATA_W-1:0] gx_csr_tbl_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output reg gx_res_tbl_ack;
+  output reg [GX_TBL_DATA_W-1:0] gx_res_tbl_rdata;
+  output wire gx_res_idle;
+  output reg gx_res_ready;
+  output wire gx_res_done;
+  output wire [1:0] gx_res_done_status;
+  output wire [3:0] gx_res_done_code;
+  output wire [GX_CNT_W-1:0] gx_res_done_count;
+
+  localparam EF_DEPTH = 4;
+  localparam EF_PTR_W = 2;
+  localparam ITEMS_W = 7;
+  localparam WORD_FIELD_W = GX_QI_W - GX_QI_WORD;
+  localparam L2_DEPTH = GX_L2_WORDS;
+
+  // Issuer states
+  localparam [1:0] ISS_NEXT = 2'd0;
+  localparam [1:0] ISS_WAIT = 2'd1;
+  localparam [1:0] ISS_REST = 2'd2;
+
+  // Table access states
+  localparam [1:0] TBL_IDLE = 2'd0;
+  localparam [1:0] TBL_WAIT = 2'd1;
+  localparam [1:0] TBL_DATA = 2'd2;
+  localparam [1:0] TBL_ACK = 2'd3;
+
+  // Post-reset sweep
+  reg                     gx_res_sweep_q;
+  reg  [     GX_L2_W-1:0] gx_res_sweep_addr_q;
+
+  // Table access
+  reg  [             1:0] gx_res_tbl_state_q;
+  reg                     gx_res_tbl_am_q;
+  wire                    gx_res_tbl_mine;
+  wire                    gx_res_tbl_go;
+  wire                    gx_res_tbl_am_go;
+  wire                    gx_res_tbl_ql_go;
+
+  // Accept map port and the input stages
+  wire                    gx_res_ae_take;
+  wire                    gx_res_am_req;
+  wire                    gx_res_am_we;
+  wire [    GX_QID_W-1:0] gx_res_am_addr;
+  wire [     GX_AM_W-1:0] gx_res_am_rdata;
+  reg                     gx_res_p1_valid_q;
+  reg  [             1:0] gx_res_p1_kind_q;
+  reg  [    GX_OFF_W-1:0] gx_res_p1_off_q;
+  reg  [             1:0] gx_res_p1_status_q;
+  reg  [             3:0] gx_res_p1_code_q;
+  reg                     gx_res_p2_valid_q;
+  reg  [             1:0] gx_res_p2_kind_q;
+  reg  [    GX_OFF_W-1:0] gx_res_p2_off_q;
+  reg  [             1:0] gx_res_p2_status_q;
+  reg  [             3:0] gx_res_p2_code_q;
+
+  // Event FIFO
+  reg  [             1:0] gx_res_ef_kind_q     [0:EF_DEPTH-1];
+  reg  [  GX_QITEM_W-1:0] gx_res_ef_first_q    [0:EF_DEPTH-1];
+  reg  [     ITEMS_W-1:0] gx_res_ef_items_q    [0:EF_DEPTH-1];
+  reg  [    GX_CNT_W-1:0] gx_res_ef_count_q    [0:EF_DEPTH-1];
+  reg  [    GX_OFF_W-1:0] gx_res_ef_off_q      [0:EF_DEPTH-1];
+  reg  [             1:0] gx_res_ef_status_q   [0:EF_DEPTH-1];
+  reg  [             3:0] gx_res_ef_code_q     [0:EF_DEPTH-1];
+  reg  [    EF_PTR_W-1:0] gx_res_ef_wr_q;
+  reg  [    EF_PTR_W-1:0] gx_res_ef_rd_q;
+  reg  [      EF_PTR_W:0] gx_res_ef_used_q;
+  wire                    gx_res_ef_push;
+  wire                    gx_res_ef_pop;
+  wire [             1:0] gx_res_head_kind;
+  wire [  GX_QITEM_W-1:0] gx_res_head_first;
+  wire [     ITEMS_W-1:0] gx_res_head_items;
+  wire [    GX_CNT_W-1:0] gx_res_head_count;
+
+  // Issuer and per-buffer document state
+  reg  [             1:0] gx_res_iss_state_q;
+  reg                     gx_res_iss_buf_q;
+  reg  [  GX_QITEM_W-1:0] gx_res_iss_addr_q;
+  reg  [     ITEMS_W-1:0] gx_res_iss_left_q;
+  reg  [             1:0] gx_res_busy_q;
+  reg  [             1:0] gx_res_fail_q;
+  reg  [             1:0] gx_res_fail_status_q [         0:1];
+  reg  [             3:0] gx_res_fail_code_q   [         0:1];
+  reg  [    GX_OFF_W-1:0] gx_res_fail_off_q    [         0:1];
+  reg  [    GX_CNT_W-1:0] gx_res_count_q       [         0:1];
+  reg  [             1:0] gx_res_doc_ready_q;
+  wire                    gx_res_iss_start;
+  wire                    gx_res_iss_item;
+  wire                    gx_res_iss_mark;
+  wire                    gx_res_iss_multi;
+  wire                    gx_res_iss_first;
+
+  // Query list port
+  wire                    gx_res_ql_req;
+  wire                    gx_res_ql_we;
+  wire [  GX_QITEM_W-1:0] gx_res_ql_addr;
+  wire [     GX_QI_W-1:0] gx_res_ql_rdata;
+
+  // Item pipeline: query list read, then bitmap read, then write
+  reg                     gx_res_q1_valid_q;
+  reg                     gx_res_q1_mark_q;
+  reg                     gx_res_q1_first_q;
+  reg                     gx_res_q1_multi_q;
+  reg  [    GX_CNT_W-1:0] gx_res_q1_count_q;
+  reg                     gx_res_q1_buf_q;
+  reg                     gx_res_q2_valid_q;
+  reg                     gx_res_q2_mark_q;
+  reg                     gx_res_q2_first_q;
+  reg                     gx_res_q2_multi_q;
+  reg  [    GX_CNT_W-1:0] gx_res_q2_count_q;
+  reg                     gx_res_q2_buf_q;
+  wire [            63:0] gx_res_u0_mask;
+  wire [WORD_FIELD_W-1:0] gx_res_u0_word_field;
+  wire [     GX_L2_W-1:0] gx_res_u0_word;
+  wire                    gx_res_u0_item;
+  wire [    L2_DEPTH-1:0] gx_res_u0_sum;
+  reg                     gx_res_u1_valid_q;
+  reg                     gx_res_u1_mark_q;
+  reg                     gx_res_u1_first_q;
+  reg                     gx_res_u1_multi_q;
+  reg  [    GX_CNT_W-1:0] gx_res_u1_count_q;
+  reg                     gx_res_u1_buf_q;
+  reg  [     GX_L2_W-1:0] gx_res_u1_word_q;
+  reg  [            63:0] gx_res_u1_mask_q;
+  reg                     gx_res_u1_sum_q;
+  reg                     gx_res_u2_valid_q;
+  reg                     gx_res_u2_mark_q;
+  reg                     gx_res_u2_first_q;
+  reg                     gx_res_u2_multi_q;
+  reg  [    GX_CNT_W-1:0] gx_res_u2_count_q;
+  reg                     gx_res_u2_buf_q;
+  reg  [     GX_L2_W-1:0] gx_res_u2_word_q;
+  reg  [            63:0] gx_res_u2_mask_q;
+  reg                     gx_res_u2_sum_q;
+  wire [            63:0] gx_res_u2_stored;
+  wire [            63:0] gx_res_u2_old;
+  wire [            63:0] gx_res_u2_new;
+  wire                    gx_res_u2_fw1_hit;
+  wire                    gx_res_u2_fw2_hit;
+  wire                    gx_res_u2_write;
+  wire                    gx_res_u2_taken;
+  reg                     gx_res_u3_valid_q;
+  reg                     gx_res_u3_taken_q;
+  reg                     gx_res_u3_multi_q;
+  reg  [    GX_CNT_W-1:0] gx_res_u3_count_q;
+  reg                     gx_res_u3_buf_q;
+  wire                    gx_res_decided;
+
+  // Writes not yet visible to a bitmap read
+  reg                     gx_res_fw1_valid_q;
+  reg                     gx_res_fw1_buf_q;
+  reg  [     GX_L2_W-1:0] gx_res_fw1_word_q;
+  reg  [            63:0] gx_res_fw1_data_q;
+  reg                     gx_res_fw2_valid_q;
+  reg                     gx_res_fw2_buf_q;
+  reg  [     GX_L2_W-1:0] gx_res_fw2_word_q;
+  reg  [            63:0] gx_res_fw2_data_q;
+
+  // Bitmap: summary flops and the level-two memories
+  reg  [    L2_DEPTH-1:0] gx_res_sum_q         [         0:1];
+  wire [            63:0] gx_res_l2_rdata      [         0:1];
+  wire                    gx_res_walk_buf;
+  wire                    gx_res_walk_re;
+  wire                    gx_res_walk_we;
+  wire [     GX_L2_W-1:0] gx_res_walk_word;
+  wire                    gx_res_doc_take;
+  wire                    gx_res_doc_done;
+  wire                    gx_res_out_idle;
+
+  // Sweep both level-two buffers after reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_res_sweep_q      <= 1'b1;
+      gx_res_sweep_addr_q <= {GX_L2_W{1'b0}};
+      gx_res_ready        <= 1'b0;
+    end else if (gx_res_sweep_q) begin
+      gx_res_sweep_addr_q <= gx_res_sweep_addr_q + 1'b1;
+      if (&gx_res_sweep_addr_q) begin
+        gx_res_sweep_q <= 1'b0;
+        gx_res_ready   <= 1'b1;
+      end
+    end
+  end
+
+  // Serve table accesses to the accept map and query list
+  assign gx_res_tbl_mine = (gx_csr_tbl_sel == GX_TBL_ACCEPT_MAP) ||
+      (gx_csr_tbl_sel == GX_TBL_QUERY_LIST);
+  assign gx_res_tbl_go = gx_csr_tbl_req && gx_res_tbl_mine && (gx_res_tbl_state_q == TBL_IDLE);
+  assign gx_res_tbl_am_go = gx_res_tbl_go && (gx_csr_tbl_sel == GX_TBL_ACCEPT_MAP);
+  assign gx_res_tbl_ql_go = gx_res_tbl_go && (gx_csr_tbl_sel == GX_TBL_QUERY_LIST);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_res_tbl_state_q <= TBL_IDLE;
+      gx_res_tbl_am_q    <= 1'b0;
+      gx_res_tbl_ack     <= 1'b0;
+      gx_res_tbl_rdata   <= {GX_TBL_DATA_W{1'b0}};
+    end else begin
+      gx_res_tbl_ack   <= 1'b0;
+      gx_res_tbl_rdata <= {GX_TBL_DATA_W{1'b0}};
+      case (gx_res_tbl_state_q)
+        TBL_IDLE: begin
+          if (gx_res_tbl_go) begin
+            gx_res_tbl_state_q <= TBL_WAIT;
+            gx_res_tbl_am_q    <= gx_res_tbl_am_go;
+          end
+        end
+        TBL_WAIT: gx_res_tbl_state_q <= TBL_DATA;
+        TBL_DATA: begin
+          gx_res_tbl_state_q <= TBL_ACK;
+          gx_res_tbl_ack     <= 1'b1;
+          if (!gx_csr_tbl_we) begin
+            if (gx_res_tbl_am_q) gx_res_tbl_rdata[GX_AM_W-1:0] <= gx_res_am_rdata;
+            else gx_res_tbl_rdata[GX_QI_W-1:0] <= gx_res_ql_rdata;
+          end
+        end
+        default:  gx_res_tbl_state_q <= TBL_IDLE;
+      endcase
+    end
+  end
+
+  // Take events while the event FIFO has room for those in flight
+  assign gx_res_ae_ready = gx_res_ready &&
+      ({1'b0, gx_res_ef_used_q} + gx_res_p1_valid_q + gx_res_p2_valid_q < EF_DEPTH);
+  assign gx_res_ae_take = gx_nfa_ae_valid && gx_res_ae_ready;
+
+  // Read the accept map entry of an accepting state
+  assign gx_res_am_req = gx_res_tbl_am_go || (gx_res_ae_take && (gx_nfa_ae_kind == GX_AE_ACCEPT));
+  assign gx_res_am_we = gx_res_tbl_am_go && gx_csr_tbl_we;
+  assign gx_res_am_addr = gx_res_tbl_am_go ? gx_csr_tbl_addr[GX_QID_W-1:0] : gx_nfa_ae_state;
+
+  gx_ram_1rw #(
+      .DEPTH(GX_QUERIES),
+      .WIDTH(GX_AM_W),
+      .AW   (GX_QID_W)
+  ) u_accept_map (
+      .clk  (clk),
+      .req  (gx_res_am_req),
+      .we   (gx_res_am_we),
+      .addr (gx_res_am_addr),
+      .wdata(gx_csr_tbl_wdata[GX_AM_W-1:0]),
+      .rdata(gx_res_am_rdata)
+  );
+
+  // Carry events alongside the accept map read
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_res_p1_valid_q <= 1'b0;
+      gx_res_p2_valid_q <= 1'b0;
+    end else begin
+      gx_res_p1_valid_q <= gx_res_ae_take;
+      gx_res_p2_valid_q <= gx_res_p1_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    gx_res_p1_kind_q   <= gx_nfa_ae_kind;
+    gx_res_p1_off_q    <= gx_nfa_ae_off;
+    gx_res_p1_status_q <= gx_nfa_ae_status;
+    gx_res_p1_code_q   <= gx_nfa_ae_code;
+    gx_res_p2_kind_q   <= gx_res_p1_kind_q;
+    gx_res_p2_off_q    <= gx_res_p1_off_q;
+    gx_res_p2_status_q <= gx_res_p1_status_q;
+    gx_res_p2_code_q   <= gx_res_p1_code_q;
+  end
+
+  // Queue each event with its accept map entry
+  assign gx_res_ef_push = gx_res_p2_valid_q;
+
+  always @(posedge clk) begin
+    if (gx_res_ef_push) begin
+      gx_res_ef_kind_q[gx_res_ef_wr_q]   <= gx_res_p2_kind_q;
+      gx_res_ef_first_q[gx_res_ef_wr_q]  <= gx_res_am_rdata[GX_AM_FIRST+:GX_QITEM_W];
+      gx_res_ef_items_q[gx_res_ef_wr_q]  <= gx_res_am_rdata[GX_AM_ITEMS+:ITEMS_W];
+      gx_res_ef_count_q[gx_res_ef_wr_q]  <= gx_res_am_rdata[GX_AM_COUNT+:GX_CNT_W];
+      gx_res_ef_off_q[gx_res_ef_wr_q]    <= gx_res_p2_off_q;
+      gx_res_ef_status_q[gx_res_ef_wr_q] <= gx_res_p2_status_q;
+      gx_res_ef_code_q[gx_res_ef_wr_q]   <= gx_res_p2_code_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_res_ef_wr_q   <= {EF_PTR_W{1'b0}};
+      gx_res_ef_rd_q   <= {EF_PTR_W{1'b0}};
+      gx_res_ef_used_q <= {(EF_PTR_W + 1) {1'b0}};
+    end else begin
+      if (gx_res_ef_push) gx_res_ef_wr_q <= gx_res_ef_wr_q + 1'b1;
+      if (gx_res_ef_pop) gx_res_ef_rd_q <= gx_res_ef_rd_q + 1'b1;
+      if (gx_res_ef_push && !gx_res_ef_pop) gx_res_ef_used_q <= gx_res_ef_used_q + 1'b1;
+      else if (!gx_res_ef_push && gx_res_ef_pop) gx_res_ef_used_q <= gx_res_ef_used_q - 1'b1;
+    end
+  end
+
+  assign gx_res_head_kind = gx_res_ef_kind_q[gx_res_ef_rd_q];
+  assign gx_res_head_first = gx_res_ef_first_q[gx_res_ef_rd_q];
+  assign gx_res_head_items = gx_res_ef_items_q[gx_res_ef_rd_q];
+  assign gx_res_head_count = gx_res_ef_count_q[gx_res_ef_rd_q];
+
+  // Start the head event once its document's buffer is free
+  assign gx_res_iss_start = (gx_res_iss_state_q == ISS_NEXT) && (gx_res_ef_used_q != 0) &&
+      !gx_res_busy_q[gx_res_iss_buf_q];
+  assign gx_res_iss_first = gx_res_iss_start && (gx_res_head_kind == GX_AE_ACCEPT);
+  assign gx_res_iss_multi = gx_res_head_items > 1;
+  assign gx_res_iss_mark = gx_res_iss_start && (gx_res_head_kind == GX_AE_DOC_END);
+  assign gx_res_iss_item = gx_res_iss_first || (gx_res_iss_state_q == ISS_REST);
+
+  // A multi-item list waits for its first item's verdict before the rest
+  assign gx_res_decided = gx_res_u3_valid_q && gx_res_u3_multi_q;
+
+  assign gx_res_ef_pop = (gx_res_iss_start && !(gx_res_iss_first && gx_res_iss_multi)) ||
+      ((gx_res_iss_state_q == ISS_WAIT) && gx_res_decided && !gx_res_u3_taken_q) ||
+      ((gx_res_iss_state_q == ISS_REST) && (gx_res_iss_left_q == 1));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_res_iss_state_q <= ISS_NEXT;
+      gx_res_iss_buf_q   <= 1'b0;
+      gx_res_busy_q      <= 2'b00;
+      gx_res_fail_q      <= 2'b00;
+    end else begin
+      case (gx_res_iss_state_q)
+        ISS_NEXT: begin
+          if (gx_res_iss_first && gx_res_iss_multi) gx_res_iss_state_q <= ISS_WAIT;
+          if (gx_res_iss_mark) begin
+            gx_res_busy_q[gx_res_iss_buf_q] <= 1'b1;
+            gx_res_iss_buf_q <= !gx_res_iss_buf_q;
+          end
+          if (gx_res_iss_start && (gx_res_head_kind == GX_AE_EXC)) begin
+            gx_res_fail_q[gx_res_iss_buf_q] <= 1'b1;
+          end
+        end
+        ISS_WAIT: begin
+          if (gx_res_decided) gx_res_iss_state_q <= gx_res_u3_taken_q ? ISS_REST : ISS_NEXT;
+        end
+        default: begin
+          if (gx_res_iss_left_q == 1) gx_res_iss_state_q <= ISS_NEXT;
+        end
+      endcase
+      if (gx_res_doc_take) gx_res_fail_q[gx_res_walk_buf] <= 1'b0;
+      if (gx_res_doc_done) gx_res_busy_q[gx_res_walk_buf] <= 1'b0;
+    end
+  end
+
+  // Keep the first exception of each document
+  always @(posedge clk) begin
+    if (gx_res_iss_start && (gx_res_head_kind == GX_AE_EXC) && !gx_res_fail_q[gx_res_iss_buf_q]) begin
+      gx_res_fail_status_q[gx_res_iss_buf_q] <= gx_res_ef_status_q[gx_res_ef_rd_q];
+      gx_res_fail_code_q[gx_res_iss_buf_q]   <= gx_res_ef_code_q[gx_res_ef_rd_q];
+      gx_res_fail_off_q[gx_res_iss_buf_q]    <= gx_res_ef_off_q[gx_res_ef_rd_q];
+    end
+  end
+
+  // Step through the items of a list
+  always @(posedge clk) begin
+    if (gx_res_iss_first) begin
+      gx_res_iss_addr_q <= gx_res_head_first + 1'b1;
+      gx_res_iss_left_q <= gx_res_head_items - 1'b1;
+    end else if (gx_res_iss_state_q == ISS_REST) begin
+      gx_res_iss_addr_q <= gx_res_iss_addr_q + 1'b1;
+      gx_res_iss_left_q <= gx_res_iss_left_q - 1'b1;
+    end
+  end
+
+  // Read the query list item
+  assign gx_res_ql_req = gx_res_tbl_ql_go || gx_res_iss_item;
+  assign gx_res_ql_we = gx_res_tbl_ql_go && gx_csr_tbl_we;
+  assign gx_res_ql_addr = gx_res_tbl_ql_go ? gx_csr_tbl_addr[GX_QITEM_W-1:0] :
+      (gx_res_iss_first ? gx_res_head_first : gx_res_iss_addr_q);
+
+  gx_ram_1rw #(
+      .DEPTH(GX_QUERIES),
+      .WIDTH(GX_QI_W),
+      .AW   (GX_QITEM_W)
+  ) u_query_list (
+      .clk  (clk),
+      .req  (gx_res_ql_req),
+      .we   (gx_res_ql_we),
+      .addr (gx_res_ql_addr),
+      .wdata(gx_csr_tbl_wdata[GX_QI_W-1:0]),
+      .rdata(gx_res_ql_rdata)
+  );
+
+  // Carry items and document ends alongside the query list read
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_res_q1_valid_q <= 1'b0;
+      gx_res_q2_valid_q <= 1'b0;
+      gx_res_u1_valid_q <= 1'b0;
+      gx_res_u2_valid_q <= 1'b0;
+      gx_res_u3_valid_q <= 1'b0;
+    end else begin
+      gx_res_q1_valid_q <= gx_res_iss_item || gx_res_iss_mark;
+      gx_res_q2_valid_q <= gx_res_q1_valid_q;
+      gx_res_u1_valid_q <= gx_res_q2_valid_q;
+      gx_res_u2_valid_q <= gx_res_u1_valid_q;
+      gx_res_u3_valid_q <= gx_res_u2_valid_q && !gx_res_u2_mark_q && gx_res_u2_first_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    gx_res_q1_mark_q  <= gx_res_iss_mark;
+    gx_res_q1_first_q <= gx_res_iss_first;
+    gx_res_q1_multi_q <= gx_res_iss_multi;
+    gx_res_q1_count_q <= gx_res_head_count;
+    gx_res_q1_buf_q   <= gx_res_iss_buf_q;
+    gx_res_q2_mark_q  <= gx_res_q1_mark_q;
+    gx_res_q2_first_q <= gx_res_q1_first_q;
+    gx_res_q2_multi_q <= gx_res_q1_multi_q;
+    gx_res_q2_count_q <= gx_res_q1_count_q;
+    gx_res_q2_buf_q   <= gx_res_q1_buf_q;
+  end
+
+  // Drop an item whose word index lies past the bitmap
+  assign gx_res_u0_word_field = gx_res_ql_rdata[GX_QI_WORD+:WORD_FIELD_W];
+  assign gx_res_u0_word = gx_res_u0_word_field[GX_L2_W-1:0];
+  assign gx_res_u0_item = gx_res_q2_valid_q && !gx_res_q2_mark_q;
+  assign gx_res_u0_mask = ((gx_res_u0_word_field >> GX_L2_W) == 0) ?
+      gx_res_ql_rdata[GX_QI_MASK+:64] : 64'd0;
+  assign gx_res_u0_sum = gx_res_sum_q[gx_res_q2_buf_q];
+
+  always @(posedge clk) begin
+    gx_res_u1_mark_q  <= gx_res_q2_mark_q;
+    gx_res_u1_first_q <= gx_res_q2_first_q;
+    gx_res_u1_multi_q <= gx_res_q2_multi_q;
+    gx_res_u1_count_q <= gx_res_q2_count_q;
+    gx_res_u1_buf_q   <= gx_res_q2_buf_q;
+    gx_res_u1_word_q  <= gx_res_u0_word;
+    gx_res_u1_mask_q  <= gx_res_u0_mask;
+    gx_res_u1_sum_q   <= gx_res_u0_sum[gx_res_u0_word];
+    gx_res_u2_mark_q  <= gx_res_u1_mark_q;
+    gx_res_u2_first_q <= gx_res_u1_first_q;
+    gx_res_u2_multi_q <= gx_res_u1_multi_q;
+    gx_res_u2_count_q <= gx_res_u1_count_q;
+    gx_res_u2_buf_q   <= gx_res_u1_buf_q;
+    gx_res_u2_word_q  <= gx_res_u1_word_q;
+    gx_res_u2_mask_q  <= gx_res_u1_mask_q;
+    gx_res_u2_sum_q   <= gx_res_u1_sum_q;
+  end
+
+  // Merge the item into the stored word, forwarding writes the read missed
+  assign gx_res_u2_stored = gx_res_u2_sum_q ? gx_res_l2_rdata[gx_res_u2_buf_q] : 64'd0;
+  assign gx_res_u2_fw1_hit = gx_res_fw1_valid_q && (gx_res_fw1_buf_q == gx_res_u2_buf_q) &&
+      (gx_res_fw1_word_q == gx_res_u2_word_q);
+  assign gx_res_u2_fw2_hit = gx_res_fw2_valid_q && (gx_res_fw2_buf_q == gx_res_u2_buf_q) &&
+      (gx_res_fw2_word_q == gx_res_u2_word_q);
+  assign gx_res_u2_old = gx_res_u2_fw1_hit ? gx_res_fw1_data_q :
+      (gx_res_u2_fw2_hit ? gx_res_fw2_data_q : gx_res_u2_stored);
+  assign gx_res_u2_new = gx_res_u2_old | gx_res_u2_mask_q;
+  assign gx_res_u2_write = gx_res_u2_valid_q && !gx_res_u2_mark_q && (gx_res_u2_mask_q != 64'd0);
+  assign gx_res_u2_taken = (gx_res_u2_old & gx_res_u2_mask_q) == 64'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_res_fw1_valid_q <= 1'b0;
+      gx_res_fw2_valid_q <= 1'b0;
+    end else begin
+      gx_res_fw1_valid_q <= gx_res_u2_write;
+      gx_res_fw2_valid_q <= gx_res_fw1_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    gx_res_fw1_buf_q  <= gx_res_u2_buf_q;
+    gx_res_fw1_word_q <= gx_res_u2_word_q;
+    gx_res_fw1_data_q <= gx_res_u2_new;
+    gx_res_fw2_buf_q  <= gx_res_fw1_buf_q;
+    gx_res_fw2_word_q <= gx_res_fw1_word_q;
+    gx_res_fw2_data_q <= gx_res_fw1_data_q;
+    gx_res_u3_taken_q <= gx_res_u2_taken;
+    gx_res_u3_multi_q <= gx_res_u2_multi_q;
+    gx_res_u3_count_q <= gx_res_u2_count_q;
+    gx_res_u3_buf_q   <= gx_res_u2_buf_q;
+  end
+
+  // Count a list's queries when its first item finds its bits clear
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_res_count_q[0]  <= {GX_CNT_W{1'b0}};
+      gx_res_count_q[1]  <= {GX_CNT_W{1'b0}};
+      gx_res_doc_ready_q <= 2'b00;
+    end else begin
+      if (gx_res_u3_valid_q && gx_res_u3_taken_q) begin
+        gx_res_count_q[gx_res_u3_buf_q] <= gx_res_count_q[gx_res_u3_buf_q] + gx_res_u3_count_q;
+      end
+      if (gx_res_u2_valid_q && gx_res_u2_mark_q) gx_res_doc_ready_q[gx_res_u2_buf_q] <= 1'b1;
+      if (gx_res_doc_take) begin
+        gx_res_count_q[gx_res_walk_buf]     <= {GX_CNT_W{1'b0}};
+        gx_res_doc_ready_q[gx_res_walk_buf] <= 1'b0;
+      end
+    end
+  end
+
+  // Set summary bits on writes and clear them as the walk reads
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_res_sum_q[0] <= {L2_DEPTH{1'b0}};
+      gx_res_sum_q[1] <= {L2_DEPTH{1'b0}};
+    end else begin
+      if (gx_res_u2_write) gx_res_sum_q[gx_res_u2_buf_q][gx_res_u2_word_q] <= 1'b1;
+      if (gx_res_walk_we) gx_res_sum_q[gx_res_walk_buf][gx_res_walk_word] <= 1'b0;
+    end
+  end
+
+  // Level-two buffers, shared by the sweep, the fill and the walk
+  genvar buffer;
+  generate
+    for (buffer = 0; buffer < 2; buffer = buffer + 1) begin : g_l2
+      wire               gx_res_walk_read;
+      wire               gx_res_walk_clear;
+      wire               gx_res_re;
+      wire [GX_L2_W-1:0] gx_res_raddr;
+      wire               gx_res_we;
+      wire [GX_L2_W-1:0] gx_res_waddr;
+      wire [       63:0] gx_res_wdata;
+      wire [       63:0] gx_res_rdata;
+
+      assign gx_res_walk_read = (gx_res_walk_buf == buffer) && gx_res_walk_re;
+      assign gx_res_walk_clear = (gx_res_walk_buf == buffer) && gx_res_walk_we;
+      assign gx_res_re = gx_res_walk_read || (gx_res_u0_item && (gx_res_q2_buf_q == buffer));
+      assign gx_res_raddr = gx_res_walk_read ? gx_res_walk_word : gx_res_u0_word;
+      assign gx_res_we = gx_res_sweep_q || gx_res_walk_clear ||
+          (gx_res_u2_write && (gx_res_u2_buf_q == buffer));
+      assign gx_res_waddr = gx_res_sweep_q ? gx_res_sweep_addr_q :
+          (gx_res_walk_clear ? gx_res_walk_word : gx_res_u2_word_q);
+      assign gx_res_wdata = (gx_res_sweep_q || gx_res_walk_clear) ? 64'd0 : gx_res_u2_new;
+      assign gx_res_l2_rdata[buffer] = gx_res_rdata;
+
+      gx_ram_1r1w #(
+          .DEPTH(L2_DEPTH),
+          .WIDTH(64),
+          .AW   (GX_L2_W)
+      ) u_level_two (
+          .clk  (clk),
+          .re   (gx_res_re),
+          .raddr(gx_res_raddr),
+          .rdata(gx_res_rdata),
+          .we   (gx_res_we),
+          .waddr(gx_res_waddr),
+          .wdata(gx_res_wdata)
+      );
+    end
+  endgenerate
+
+  // Walk and send the results, one document at a time
+  gx_res_out u_out (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .gx_res_doc_valid  (gx_res_doc_ready_q[gx_res_walk_buf]),
+      .gx_res_doc_fail   (gx_res_fail_q[gx_res_walk_buf]),
+      .gx_res_doc_status (gx_res_fail_status_q[gx_res_walk_buf]),
+      .gx_res_doc_code   (gx_res_fail_code_q[gx_res_walk_buf]),
+      .gx_res_doc_off    (gx_res_fail_off_q[gx_res_walk_buf]),
+      .gx_res_doc_count  (gx_res_count_q[gx_res_walk_buf]),
+      .gx_res_walk_sum   (gx_res_sum_q[gx_res_walk_buf]),
+      .gx_res_walk_rdata (gx_res_l2_rdata[gx_res_walk_buf]),
+      .gx_res_walk_buf   (gx_res_walk_buf),
+      .gx_res_walk_re    (gx_res_walk_re),
+      .gx_res_walk_we    (gx_res_walk_we),
+      .gx_res_walk_word  (gx_res_walk_word),
+      .gx_res_doc_take   (gx_res_doc_take),
+      .gx_res_doc_done   (gx_res_doc_done),
+      .gx_res_out_idle   (gx_res_out_idle),
+      .m_axis_tdata      (m_axis_tdata),
+      .m_axis_tlast      (m_axis_tlast),
+      .m_axis_tvalid     (m_axis_tvalid),
+      .m_axis_tready     (m_axis_tready),
+      .gx_res_done       (gx_res_done),
+      .gx_res_done_status(gx_res_done_status),
+      .gx_res_done_code  (gx_res_done_code),
+      .gx_res_done_count (gx_res_done_count)
+  );
+
+  // Idle once no document or result is inside
+  assign gx_res_idle = !gx_res_p1_valid_q && !gx_res_p2_valid_q && (gx_res_ef_used_q == 0) &&
+      (gx_res_iss_state_q == ISS_NEXT) && !gx_res_q1_valid_q && !gx_res_q2_valid_q &&
+      !gx_res_u1_valid_q && !gx_res_u2_valid_q && !gx_res_u3_valid_q &&
+      (gx_res_busy_q == 2'b00) && gx_res_out_idle;
+
+endmodule
