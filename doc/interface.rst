@@ -152,8 +152,12 @@ with these rules of the subset:
 * The XML declaration is a processing instruction with the target ``xml`` at
   byte 0. Its pseudo-attributes are not checked. The target ``xml`` in any
   mix of case anywhere else is an error.
-* The name-length limit counts the bytes of element and attribute names. A
-  processing-instruction target and an entity name have no length limit.
+* The name-length limit counts the bytes of element names, in start and end
+  tags, and of attribute names. A processing-instruction target and an
+  entity name have no length limit.
+* Entity names are case-sensitive, a hexadecimal character reference starts
+  with a lower-case ``&#x``, and leading zeros in character references are
+  accepted.
 
 Result output
 -------------
@@ -318,8 +322,9 @@ Order of violations
 The result reports the violation that comes first in stream order, which is
 the order of offsets with these refinements:
 
-* At one byte, an encoding violation (UTF8, CHAR) or DOCLEN comes before a
-  markup check.
+* At one byte, DOCLEN comes first, then an encoding violation (UTF8, CHAR),
+  then a markup check, then NAMELEN or ATTRS. A byte that cannot continue a
+  UTF-8 sequence is UTF8 even when it is also a control character.
 * A name is complete only when a legal delimiter ends it. A name cut off by a
   violation or by the end of the document gives no MISMATCH, DUPATTR or DEPTH
   check, and the violation or EOF is reported.
@@ -530,16 +535,17 @@ the bits written, with zero above the entry's width. Bits written above the
 entry's width are dropped.
 
 The block handles one AXI4-Lite request at a time. When a read and a write are
-both waiting, the write is served first. Table contents and the image
-registers are not changed by reset, and after power-up they hold unknown
-values until you load them.
+both waiting, the write is served first. Table contents are not changed by
+reset, and after power-up they hold unknown values until you load them.
+Reset sets ``START_STATE`` and ``ACCEPT_COUNT`` to 0 and ``DOC_LIMIT`` to
+16,777,216, so you must write the image registers again after every reset.
 
 Reset
 ~~~~~
 
 Asserting ``rst_n`` aborts every document in flight without a result, drops a
 result packet part way out without its remaining words, and clears the
-sequence number, ``CTRL`` and the counters. While ``rst_n`` is low and until
+sequence number, ``CTRL``, the image registers and the counters. While ``rst_n`` is low and until
 ``READY`` is set, ``s_axis_tready``, ``s_axil_awready``, ``s_axil_wready`` and
 ``s_axil_arready`` are low and ``m_axis_tvalid``, ``s_axil_bvalid`` and
 ``s_axil_rvalid`` are low. The post-reset sweep takes at most 16,384 cycles
