@@ -1,0 +1,2 @@
++incdir+dv/tb
+dv/model/tb_model.sv
