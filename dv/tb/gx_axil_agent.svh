@@ -1,0 +1,174 @@
+// AXI4-Lite register agent
+
+// Register addresses
+localparam int GX_REG_ID = 'h000;
+localparam int GX_REG_VERSION = 'h004;
+localparam int GX_REG_BUILD = 'h008;
+localparam int GX_REG_CAP_QUERIES = 'h010;
+localparam int GX_REG_CHAIN_LIMIT = 'h038;
+localparam int GX_REG_CTRL = 'h040;
+localparam int GX_REG_STATUS = 'h044;
+localparam int GX_REG_START_STATE = 'h048;
+localparam int GX_REG_ACCEPT_COUNT = 'h04C;
+localparam int GX_REG_DOC_LIMIT = 'h050;
+localparam int GX_REG_TBL_SEL = 'h080;
+localparam int GX_REG_TBL_ADDR = 'h084;
+localparam int GX_REG_TBL_CMD = 'h088;
+localparam int GX_REG_TBL_DATA = 'h0C0;
+localparam int GX_REG_CNT_DOCS = 'h100;
+localparam int GX_REG_CNT_MAL = 'h140;
+localparam int GX_REG_CNT_OVF = 'h180;
+
+localparam int GX_RESP_OKAY = 0;
+localparam int GX_RESP_SLVERR = 2;
+
+class gx_axil_agent;
+  virtual gx_axil_if vif;
+  int timeout_cycles = 100000;
+
+  // Table stage as last written, for skipping unchanged words
+  bit [31:0] stage[16];
+  bit stage_known[16];
+  int staged_sel = -1;
+  int staged_addr = -1;
+
+  // Entries as last written, by select and address
+  bit [511:0] written[longint];
+  bit skip_unchanged = 1;
+
+  int entries_written;
+
+  function new(virtual gx_axil_if vif);
+    this.vif = vif;
+    forget_stage();
+  endfunction
+
+  task idle_bus();
+    vif.awvalid <= 1'b0;
+    vif.wvalid  <= 1'b0;
+    vif.bready  <= 1'b0;
+    vif.arvalid <= 1'b0;
+    vif.rready  <= 1'b0;
+    vif.awaddr  <= '0;
+    vif.wdata   <= '0;
+    vif.wstrb   <= '0;
+    vif.araddr  <= '0;
+  endtask
+
+  // After a reset the stage and the select and address registers are unknown
+  function void forget_stage();
+    foreach (stage_known[i]) stage_known[i] = 0;
+    staged_sel  = -1;
+    staged_addr = -1;
+  endfunction
+
+  task write(int addr, bit [31:0] data, output int resp);
+    bit address_done = 0;
+    bit data_done = 0;
+    int waited = 0;
+    vif.awaddr  <= addr[11:0];
+    vif.awvalid <= 1'b1;
+    vif.wdata   <= data;
+    vif.wstrb   <= 4'hF;
+    vif.wvalid  <= 1'b1;
+    vif.bready  <= 1'b1;
+    while (!(address_done && data_done)) begin
+      @(posedge vif.clk);
+      if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
+        address_done = 1;
+        vif.awvalid <= 1'b0;
+      end
+      if (vif.wvalid === 1'b1 && vif.wready === 1'b1) begin
+        data_done = 1;
+        vif.wvalid <= 1'b0;
+      end
+      if (++waited > timeout_cycles) $fatal(1, "AXI4-Lite write to 0x%03h not taken", addr);
+    end
+    while (vif.bvalid !== 1'b1) begin
+      @(posedge vif.clk);
+      if (++waited > timeout_cycles) $fatal(1, "AXI4-Lite write to 0x%03h got no response", addr);
+    end
+    resp = vif.bresp;
+    vif.bready <= 1'b0;
+  endtask
+
+  task read(int addr, output bit [31:0] data, output int resp);
+    int waited = 0;
+    vif.araddr  <= addr[11:0];
+    vif.arvalid <= 1'b1;
+    vif.rready  <= 1'b1;
+    do begin
+      @(posedge vif.clk);
+      if (++waited > timeout_cycles) $fatal(1, "AXI4-Lite read of 0x%03h not taken", addr);
+    end while (vif.arready !== 1'b1);
+    vif.arvalid <= 1'b0;
+    while (vif.rvalid !== 1'b1) begin
+      @(posedge vif.clk);
+      if (++waited > timeout_cycles) $fatal(1, "AXI4-Lite read of 0x%03h got no data", addr);
+    end
+    data = vif.rdata;
+    resp = vif.rresp;
+    vif.rready <= 1'b0;
+  endtask
+
+  // Write one table entry; returns the worst response
+  task write_entry(gx_tbl_entry_t e, output int resp);
+    int r;
+    resp = GX_RESP_OKAY;
+    for (int w = 0; w < 16; w++) begin
+      bit [31:0] word = e.data[32*w+:32];
+      if (!stage_known[w] || stage[w] != word) begin
+        write(GX_REG_TBL_DATA + 4 * w, word, r);
+        if (r != GX_RESP_OKAY) resp = r;
+        stage[w] = word;
+        stage_known[w] = 1;
+      end
+    end
+    if (staged_addr != e.addr) begin
+      write(GX_REG_TBL_ADDR, e.addr, r);
+      if (r != GX_RESP_OKAY) resp = r;
+      staged_addr = e.addr;
+    end
+    if (staged_sel != e.sel) begin
+      write(GX_REG_TBL_SEL, e.sel, r);
+      if (r != GX_RESP_OKAY) resp = r;
+      staged_sel = e.sel;
+    end
+    write(GX_REG_TBL_CMD, 1, r);
+    if (r != GX_RESP_OKAY) resp = r;
+    entries_written++;
+  endtask
+
+  // Read one table entry back through the stage
+  task read_entry(int sel, int addr, output bit [511:0] data, output int resp);
+    int r;
+    bit [31:0] word;
+    resp = GX_RESP_OKAY;
+    write(GX_REG_TBL_ADDR, addr, r);
+    staged_addr = addr;
+    write(GX_REG_TBL_SEL, sel, r);
+    staged_sel = sel;
+    write(GX_REG_TBL_CMD, 2, r);
+    if (r != GX_RESP_OKAY) resp = r;
+    for (int w = 0; w < 16; w++) begin
+      read(GX_REG_TBL_DATA + 4 * w, word, r);
+      if (r != GX_RESP_OKAY) resp = r;
+      data[32*w+:32] = word;
+      stage[w] = word;
+      stage_known[w] = 1;
+    end
+  endtask
+
+  // Load an image; returns the number of entries that did not get OKAY
+  task load_image(gx_tbl_entry_t entries[$], output int rejected);
+    rejected = 0;
+    foreach (entries[i]) begin
+      longint key = (longint'(entries[i].sel) << 32) | entries[i].addr;
+      int resp;
+      if (skip_unchanged && written.exists(key) && written[key] == entries[i].data) continue;
+      write_entry(entries[i], resp);
+      if (resp != GX_RESP_OKAY) rejected++;
+      written[key] = entries[i].data;
+    end
+  endtask
+endclass

@@ -1,0 +1,139 @@
+// Document stream driver
+
+// One document with its expected result and timing
+class gx_doc_item;
+  int index;
+  string label;
+  gx_bytes_t bytes;
+  gx_result expected;
+  longint unsigned last_cycle;
+  bit sent;
+endclass
+
+class gx_axis_driver;
+  virtual gx_axis_in_if vif;
+  virtual gx_ctl_if ctl;
+  gx_doc_item pending[$];
+
+  // Stimulus switches, percentages per beat
+  int hole_percent = 0;
+  int idle_percent = 0;
+  int max_idle = 4;
+  int zero_keep_percent = 0;
+  int gap_percent = 0;
+
+  // Figures
+  longint unsigned bytes_sent;
+  longint unsigned first_cycle;
+  longint unsigned last_cycle;
+  bit busy;
+  gx_doc_item current;
+  int current_sent;
+
+  function new(virtual gx_axis_in_if vif, virtual gx_ctl_if ctl);
+    this.vif = vif;
+    this.ctl = ctl;
+  endfunction
+
+  function void set_stimulus(int holes, int idles, int zero_keep, int gaps);
+    hole_percent = holes;
+    idle_percent = idles;
+    zero_keep_percent = zero_keep;
+    gap_percent = gaps;
+  endfunction
+
+  function void clear_figures();
+    bytes_sent  = 0;
+    first_cycle = 0;
+    last_cycle  = 0;
+  endfunction
+
+  task idle_bus();
+    vif.tvalid <= 1'b0;
+    vif.tlast  <= 1'b0;
+    vif.tkeep  <= 4'h0;
+    vif.tdata  <= 32'h0;
+  endtask
+
+  function void queue_doc(gx_doc_item item);
+    pending.push_back(item);
+  endfunction
+
+  function bit idle();
+    return pending.size() == 0 && !busy;
+  endfunction
+
+  function bit chance(int percent);
+    return percent > 0 && $urandom_range(99) < percent;
+  endfunction
+
+  // Hold one beat until it is taken
+  task send_beat(bit [31:0] data, bit [3:0] keep, bit last);
+    vif.tdata  <= data;
+    vif.tkeep  <= keep;
+    vif.tlast  <= last;
+    vif.tvalid <= 1'b1;
+    do @(posedge vif.clk); while (vif.tready !== 1'b1);
+    if (first_cycle == 0) first_cycle = ctl.cycle;
+    last_cycle = ctl.cycle;
+  endtask
+
+  task drive_doc(gx_doc_item item);
+    int n = item.bytes.size();
+    int next = 0;
+    bit done = 0;
+    while (!done) begin
+      bit [31:0] data = $urandom;
+      bit [3:0] keep;
+      bit last;
+
+      // Insert idle cycles between beats
+      if (chance(idle_percent)) begin
+        vif.tvalid <= 1'b0;
+        repeat ($urandom_range(max_idle, 1)) @(posedge vif.clk);
+      end
+
+      // Fill the kept lanes, or send a beat without bytes
+      if (chance(zero_keep_percent)) begin
+        keep = 4'h0;
+      end else begin
+        keep = chance(hole_percent) ? 4'($urandom_range(15, 1)) : 4'hF;
+        for (int lane = 0; lane < 4; lane++) begin
+          if (keep[lane] && next < n) begin
+            data[8*lane+:8] = item.bytes[next];
+            next++;
+          end else begin
+            keep[lane] = 1'b0;
+          end
+        end
+      end
+
+      // End the document, sometimes on a separate beat without bytes
+      last = next == n && !(keep != 0 && chance(zero_keep_percent));
+      send_beat(data, keep, last);
+      bytes_sent += $countones(keep);
+      current_sent += $countones(keep);
+      done = last;
+    end
+    item.last_cycle = ctl.cycle;
+    item.sent = 1;
+  endtask
+
+  task run();
+    idle_bus();
+    forever begin
+      if (pending.size() == 0) begin
+        vif.tvalid <= 1'b0;
+        @(posedge vif.clk);
+      end else begin
+        gx_doc_item item = pending.pop_front();
+        current = item;
+        current_sent = 0;
+        busy = 1;
+        drive_doc(item);
+        busy = 0;
+        if (chance(gap_percent) || pending.size() == 0) vif.tvalid <= 1'b0;
+      end
+    end
+  endtask
+endclass

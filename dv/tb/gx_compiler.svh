@@ -1,0 +1,829 @@
+// Table compiler
+
+typedef struct {
+  int sel;
+  int addr;
+  bit [511:0] data;
+} gx_tbl_entry_t;
+
+// Table selects
+localparam int GX_SEL_NAME_HASH0 = 0;
+localparam int GX_SEL_NAME_STORE = 2;
+localparam int GX_SEL_PRED_HASH0 = 3;
+localparam int GX_SEL_PRED_VALUE = 5;
+localparam int GX_SEL_HDR0 = 6;
+localparam int GX_SEL_TRANS0 = 8;
+localparam int GX_SEL_ACCEPT_MAP = 10;
+localparam int GX_SEL_QUERY_LIST = 11;
+
+// CRC-32C over a byte string
+function automatic bit [31:0] gx_crc32c(gx_bytes_t bytes);
+  bit [31:0] c = 32'hFFFF_FFFF;
+  foreach (bytes[i]) begin
+    c = c ^ {24'd0, bytes[i]};
+    repeat (8) c = c[0] ? ((c >> 1) ^ 32'h82F6_3B78) : (c >> 1);
+  end
+  return ~c;
+endfunction
+
+function automatic gx_bytes_t gx_string_bytes(string s);
+  gx_bytes_t b;
+  for (int i = 0; i < s.len(); i++) b.push_back(s[i]);
+  return b;
+endfunction
+
+// Key bytes of a predicate: attribute symbol, then the value
+function automatic gx_bytes_t gx_pred_key_bytes(int attr_sym, string value);
+  gx_bytes_t b;
+  b.push_back(attr_sym[7:0]);
+  b.push_back(attr_sym[15:8]);
+  for (int i = 0; i < value.len(); i++) b.push_back(value[i]);
+  return b;
+endfunction
+
+// Key bytes of a transition probe
+function automatic gx_bytes_t gx_trans_key_bytes(int state, int sym);
+  gx_bytes_t b;
+  b.push_back(state[7:0]);
+  b.push_back(state[15:8]);
+  b.push_back(sym[7:0]);
+  b.push_back(sym[15:8]);
+  return b;
+endfunction
+
+// Sizes and field positions of one build
+class gx_sizes;
+  bit is_small;
+  int queries, states, syms, preds, depth, active;
+  int name_buckets, name_bucket_bits, name_store_words;
+  int pred_buckets, pred_bucket_bits;
+  int trans_buckets;
+  int state_w, nsym_w, sym_w, pred_w, pkey_w, qid_w, nstore_w, tgt_w;
+  int sym_unknown, sym_wild, pkey_none;
+  int name_entry_w, pred_entry_w, trans_entry_w, trans_overflow_bit;
+  int hdr_wild_a, hdr_wild_b, hdr_desc;
+  int te_state, te_sym, te_pkey, te_tgt_a, te_tgt_b;
+  int am_items, am_count;
+  int chain_limit = 64;
+
+  function new(bit small_build);
+    is_small = small_build;
+    if (small_build) begin
+      queries = 512;
+      states = 2048;
+      syms = 1024;
+      preds = 256;
+      depth = 64;
+      active = 1024;
+      name_buckets = 256;
+      name_bucket_bits = 8;
+      name_store_words = 2048;
+      pred_buckets = 64;
+      pred_bucket_bits = 6;
+      trans_buckets = 1024;
+      state_w = 11;
+      nsym_w = 10;
+      pred_w = 8;
+      qid_w = 9;
+      nstore_w = 11;
+    end else begin
+      queries = 4096;
+      states = 16384;
+      syms = 8192;
+      preds = 2048;
+      depth = 256;
+      active = 8192;
+      name_buckets = 2048;
+      name_bucket_bits = 11;
+      name_store_words = 16384;
+      pred_buckets = 512;
+      pred_bucket_bits = 9;
+      trans_buckets = 8192;
+      state_w = 14;
+      nsym_w = 13;
+      pred_w = 11;
+      qid_w = 12;
+      nstore_w = 14;
+    end
+    sym_w = nsym_w + 1;
+    pkey_w = pred_w + 1;
+    tgt_w = state_w + 2;
+    sym_unknown = syms;
+    sym_wild = syms + 1;
+    pkey_none = preds;
+    name_entry_w = 19 + nsym_w + nstore_w;
+    pred_entry_w = 17 + pred_w;
+    hdr_wild_a = 3;
+    hdr_wild_b = hdr_wild_a + tgt_w;
+    hdr_desc = hdr_wild_b + tgt_w;
+    te_state = 1;
+    te_sym = te_state + state_w;
+    te_pkey = te_sym + sym_w;
+    te_tgt_a = te_pkey + pkey_w;
+    te_tgt_b = te_tgt_a + tgt_w;
+    trans_entry_w = te_tgt_b + tgt_w;
+    trans_overflow_bit = 4 * trans_entry_w;
+    am_items = qid_w;
+    am_count = am_items + 7;
+  endfunction
+endclass
+
+// Set a field of an entry
+function automatic bit [511:0] gx_set(bit [511:0] data, int lsb, int width, longint unsigned value);
+  for (int i = 0; i < width; i++) data[lsb+i] = value[i];
+  return data;
+endfunction
+
+function automatic longint unsigned gx_get(bit [511:0] data, int lsb, int width);
+  longint unsigned v = 0;
+  for (int i = 0; i < width; i++) v[i] = data[lsb+i];
+  return v;
+endfunction
+
+// One prefix of the query trie
+class gx_trie_node;
+  int number = -1;
+  bit is_desc;
+  bit marked;
+  string test;
+  bit has_pred;
+  string pred_attr;
+  string pred_value;
+  int depth;
+  gx_trie_node desc_child;
+  gx_trie_node children[string];
+  string child_order[$];
+  int query_ids[$];
+
+  // Transition keys of this state, in insertion order
+  longint trans_keys[$];
+  int wild_a;
+  int wild_b;
+  int desc_target;
+endclass
+
+class gx_compiler extends gx_active_counter;
+  gx_tbl_entry_t entries[$];
+  int accept_count;
+  gx_sizes sizes;
+
+  // Start state, read as compiler.start_state
+  int start_number;
+
+  // Symbols and predicates of the compiled set
+  int symbol_of[string];
+  string symbol_names[$];
+  int pred_of[string];
+  int pred_symbol[$];
+  string pred_value[$];
+
+  // Trie and numbered states
+  gx_trie_node root;
+  gx_trie_node by_number[$];
+  gx_query query_set[$];
+
+  // Transitions: key (state, symbol, predicate key) to targets
+  int target_a[longint];
+  int target_b[longint];
+
+  // Figures of the last compile
+  int transition_count;
+  int longest_chain;
+  int even_states;
+  int odd_states;
+
+  function new(bit small_build);
+    sizes = new(small_build);
+  endfunction
+
+  virtual function int start_state();
+    return start_number;
+  endfunction
+
+  function longint trans_key(int state, int sym, int pkey);
+    return (longint'(state) << 32) | (longint'(sym) << 16) | longint'(pkey);
+  endfunction
+
+  function int target_word(gx_trie_node n);
+    return (n.number << 2) | (int'(n.marked) << 1) | 1;
+  endfunction
+
+  function string pred_name(int sym, string value);
+    return $sformatf("%0d:%s", sym, value);
+  endfunction
+
+  function string child_name(gx_step_t step);
+    if (step.has_pred)
+      return $sformatf(
+          "%0d %s %0d %s %s",
+          step.name.len(),
+          step.name,
+          step.pred_attr.len(),
+          step.pred_attr,
+          step.pred_value
+      );
+    return $sformatf("%0d %s", step.name.len(), step.name);
+  endfunction
+
+  // Compile a query set into a table image
+  function bit compile(gx_query queries[$], output string err);
+    entries.delete();
+    symbol_of.delete();
+    symbol_names.delete();
+    pred_of.delete();
+    pred_symbol.delete();
+    pred_value.delete();
+    by_number.delete();
+    target_a.delete();
+    target_b.delete();
+    query_set = queries;
+    accept_count = 0;
+    start_number = 0;
+    err = "";
+
+    if (!check_queries(queries, err)) return 0;
+    build_trie(queries);
+    if (!assign_symbols(err)) return 0;
+    if (!number_states(err)) return 0;
+    build_transitions();
+    if (!place_names(err)) return 0;
+    if (!place_predicates(err)) return 0;
+    if (!place_transitions(err)) return 0;
+    write_headers();
+    if (!write_accept_lists(err)) return 0;
+    return 1;
+  endfunction
+
+  // Check IDs, names and values against the build
+  function bit check_queries(gx_query queries[$], output string err);
+    bit seen[int];
+    err = "";
+    if (queries.size() > sizes.queries) begin
+      err = $sformatf("%0d queries, the build holds %0d", queries.size(), sizes.queries);
+      return 0;
+    end
+    foreach (queries[i]) begin
+      gx_query q = queries[i];
+      if (q.id < 0 || q.id >= sizes.queries || seen.exists(q.id)) begin
+        err = $sformatf("query ID %0d out of range or repeated", q.id);
+        return 0;
+      end
+      seen[q.id] = 1;
+      if (q.steps.size() == 0) begin
+        err = $sformatf("query %0d has no step", q.id);
+        return 0;
+      end
+      foreach (q.steps[s]) begin
+        if (q.steps[s].name.len() == 0 || q.steps[s].name.len() > 255 ||
+            (q.steps[s].has_pred && (q.steps[s].pred_attr.len() == 0 ||
+             q.steps[s].pred_attr.len() > 255 || q.steps[s].pred_value.len() > 32))) begin
+          err = $sformatf("query %0d step %0d has a name or value out of range", q.id, s);
+          return 0;
+        end
+      end
+    end
+    return 1;
+  endfunction
+
+  // Build one trie node per distinct prefix
+  function void build_trie(gx_query queries[$]);
+    root = new();
+    foreach (queries[i]) begin
+      gx_trie_node cur = root;
+      foreach (queries[i].steps[s]) begin
+        gx_step_t step = queries[i].steps[s];
+        gx_trie_node parent = cur;
+        string key = child_name(step);
+        if (step.desc) begin
+          if (cur.desc_child == null) begin
+            cur.desc_child = new();
+            cur.desc_child.is_desc = 1;
+            cur.desc_child.marked = 1;
+            cur.desc_child.depth = cur.depth + 1;
+          end
+          parent = cur.desc_child;
+        end
+        if (!parent.children.exists(key)) begin
+          gx_trie_node child = new();
+          child.test = step.name;
+          child.has_pred = step.has_pred;
+          child.pred_attr = step.pred_attr;
+          child.pred_value = step.pred_value;
+          child.marked = parent.is_desc;
+          child.depth = parent.depth + 1;
+          parent.children[key] = child;
+          parent.child_order.push_back(key);
+        end
+        cur = parent.children[key];
+      end
+      cur.query_ids.push_back(queries[i].id);
+    end
+  endfunction
+
+  function bit add_symbol(string name, output string err);
+    err = "";
+    if (name == "*" || symbol_of.exists(name)) return 1;
+    if (symbol_names.size() >= sizes.syms) begin
+      err = $sformatf("more than %0d names", sizes.syms);
+      return 0;
+    end
+    symbol_of[name] = symbol_names.size();
+    symbol_names.push_back(name);
+    return 1;
+  endfunction
+
+  // Give symbols to the names and IDs to the predicates
+  function bit assign_symbols(output string err);
+    err = "";
+    foreach (query_set[i]) begin
+      foreach (query_set[i].steps[s]) begin
+        if (!add_symbol(query_set[i].steps[s].name, err)) return 0;
+        if (query_set[i].steps[s].has_pred && !add_symbol(query_set[i].steps[s].pred_attr, err))
+          return 0;
+      end
+    end
+    foreach (query_set[i]) begin
+      foreach (query_set[i].steps[s]) begin
+        gx_step_t step = query_set[i].steps[s];
+        string key;
+        if (!step.has_pred) continue;
+        key = pred_name(symbol_of[step.pred_attr], step.pred_value);
+        if (pred_of.exists(key)) continue;
+        if (pred_symbol.size() >= sizes.preds) begin
+          err = $sformatf("more than %0d predicates", sizes.preds);
+          return 0;
+        end
+        pred_of[key] = pred_symbol.size();
+        pred_symbol.push_back(symbol_of[step.pred_attr]);
+        pred_value.push_back(step.pred_value);
+      end
+    end
+    return 1;
+  endfunction
+
+  // Number the states, accepting ones first, alternating the low bit
+  function bit number_states(output string err);
+    gx_trie_node order[$];
+    gx_trie_node pending[$];
+    int accepting = 0;
+    int next_free[2][2];
+    int limit[2];
+    bit parity = 0;
+    err = "";
+
+    pending.push_back(root);
+    while (pending.size() > 0) begin
+      gx_trie_node n = pending.pop_front();
+      order.push_back(n);
+      if (n.query_ids.size() > 0) accepting++;
+      foreach (n.child_order[k]) pending.push_back(n.children[n.child_order[k]]);
+      if (n.desc_child != null) pending.push_back(n.desc_child);
+    end
+    if (order.size() > sizes.states) begin
+      err = $sformatf("%0d states, the build holds %0d", order.size(), sizes.states);
+      return 0;
+    end
+
+    // Split the numbers: accepting states below the accept count, the rest above
+    accept_count = accepting;
+    limit[1] = accepting;
+    limit[0] = order.size();
+    next_free[1][0] = 0;
+    next_free[1][1] = 1;
+    next_free[0][0] = accepting + (accepting % 2);
+    next_free[0][1] = accepting + 1 - (accepting % 2);
+    repeat (order.size()) by_number.push_back(null);
+    foreach (order[i]) begin
+      int pool = order[i].query_ids.size() > 0;
+      int p = parity;
+      if (next_free[pool][p] >= limit[pool]) p = 1 - p;
+      order[i].number = next_free[pool][p];
+      next_free[pool][p] += 2;
+      by_number[order[i].number] = order[i];
+      parity = ~parity;
+    end
+    start_number = root.number;
+
+    even_states  = 0;
+    odd_states   = 0;
+    foreach (order[i]) begin
+      if (order[i].number % 2) odd_states++;
+      else even_states++;
+    end
+    return 1;
+  endfunction
+
+  function void add_target(gx_trie_node from, int sym, int pkey, gx_trie_node to);
+    longint key = trans_key(from.number, sym, pkey);
+    if (!target_a.exists(key)) begin
+      target_a[key] = target_word(to);
+      target_b[key] = 0;
+      from.trans_keys.push_back(key);
+    end else begin
+      target_b[key] = target_word(to);
+    end
+  endfunction
+
+  function void add_step(gx_trie_node from, gx_trie_node to, bit copied);
+    int sym = to.test == "*" ? sizes.sym_wild : symbol_of[to.test];
+    int pkey = to.has_pred ? pred_of[pred_name(
+        symbol_of[to.pred_attr], to.pred_value
+    )] : sizes.pkey_none;
+    if (to.test == "*" && !to.has_pred) begin
+      if (copied) from.wild_b = target_word(to);
+      else from.wild_a = target_word(to);
+    end else begin
+      add_target(from, sym, pkey, to);
+    end
+  endfunction
+
+  // Own transitions first, then the ones copied from the descendant state
+  function void build_transitions();
+    transition_count = 0;
+    foreach (by_number[s]) begin
+      gx_trie_node n = by_number[s];
+      n.trans_keys.delete();
+      n.wild_a = 0;
+      n.wild_b = 0;
+      n.desc_target = 0;
+    end
+    foreach (by_number[s]) begin
+      gx_trie_node n = by_number[s];
+      foreach (n.child_order[k]) add_step(n, n.children[n.child_order[k]], 0);
+      if (n.desc_child != null) begin
+        gx_trie_node d = n.desc_child;
+        n.desc_target = target_word(d);
+        foreach (d.child_order[k]) add_step(n, d.children[d.child_order[k]], 1);
+      end
+      transition_count += n.trans_keys.size();
+    end
+  endfunction
+
+  // Two-choice hash with bounded cuckoo moves; slots hold item indices
+  function bit cuckoo_insert(ref int slots[], input int buckets, input int item,
+                             ref int home_of[$][2]);
+    int cur = item;
+    int bank = 0;
+    for (int move = 0; move < 500; move++) begin
+      for (int b = 0; b < 2; b++) begin
+        int base = ((b * buckets) + home_of[cur][b]) * 4;
+        for (int k = 0; k < 4; k++) begin
+          if (slots[base+k] < 0) begin
+            slots[base+k] = cur;
+            return 1;
+          end
+        end
+      end
+      begin
+        int base = ((bank * buckets) + home_of[cur][bank]) * 4;
+        int k = $urandom_range(3);
+        int evicted = slots[base+k];
+        slots[base+k] = cur;
+        cur = evicted;
+        bank = 1 - bank;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Name hash and name store
+  function bit place_names(output string err);
+    int slots[];
+    int home_of[$][2];
+    int first_word[$];
+    int words = 0;
+    err = "";
+    foreach (symbol_names[i]) begin
+      bit [31:0] c = gx_crc32c(gx_string_bytes(symbol_names[i]));
+      int h[2];
+      h[0] = c & (sizes.name_buckets - 1);
+      h[1] = (c >> sizes.name_bucket_bits) & (sizes.name_buckets - 1);
+      home_of.push_back(h);
+      first_word.push_back(words);
+      words += (symbol_names[i].len() + 7) / 8;
+    end
+    if (words > sizes.name_store_words) begin
+      err = $sformatf("names need %0d name store words, the budget is %0d", words,
+                      sizes.name_store_words);
+      return 0;
+    end
+    slots = new[2 * sizes.name_buckets * 4];
+    foreach (slots[i]) slots[i] = -1;
+    foreach (symbol_names[i]) begin
+      if (!cuckoo_insert(slots, sizes.name_buckets, i, home_of)) begin
+        err = $sformatf("name hash placement failed at name %0d of %0d", i, symbol_names.size());
+        return 0;
+      end
+    end
+
+    // Write every bucket, zero ones included
+    for (int b = 0; b < 2; b++) begin
+      for (int bucket = 0; bucket < sizes.name_buckets; bucket++) begin
+        gx_tbl_entry_t e;
+        e.sel  = GX_SEL_NAME_HASH0 + b;
+        e.addr = bucket;
+        e.data = '0;
+        for (int k = 0; k < 4; k++) begin
+          int s = slots[((b*sizes.name_buckets)+bucket)*4+k];
+          if (s >= 0) begin
+            bit [31:0] c = gx_crc32c(gx_string_bytes(symbol_names[s]));
+            int lsb = k * sizes.name_entry_w;
+            e.data = gx_set(e.data, lsb, 1, 1);
+            e.data = gx_set(e.data, lsb + 1, 10, c[31:22]);
+            e.data = gx_set(e.data, lsb + 11, 8, symbol_names[s].len());
+            e.data = gx_set(e.data, lsb + 19, sizes.nsym_w, s);
+            e.data = gx_set(e.data, lsb + 19 + sizes.nsym_w, sizes.nstore_w, first_word[s]);
+          end
+        end
+        entries.push_back(e);
+      end
+    end
+
+    // Write the name store words
+    foreach (symbol_names[i]) begin
+      string name = symbol_names[i];
+      for (int w = 0; w < (name.len() + 7) / 8; w++) begin
+        gx_tbl_entry_t e;
+        e.sel  = GX_SEL_NAME_STORE;
+        e.addr = first_word[i] + w;
+        e.data = '0;
+        for (int k = 0; k < 8 && 8 * w + k < name.len(); k++)
+        e.data = gx_set(e.data, 8 * k, 8, name[8*w+k]);
+        entries.push_back(e);
+      end
+    end
+    return 1;
+  endfunction
+
+  // Predicate hash and predicate values
+  function bit place_predicates(output string err);
+    int slots[];
+    int home_of[$][2];
+    bit [31:0] crc[$];
+    err = "";
+    foreach (pred_symbol[p]) begin
+      bit [31:0] c = gx_crc32c(gx_pred_key_bytes(pred_symbol[p], pred_value[p]));
+      int h[2];
+      h[0] = c & (sizes.pred_buckets - 1);
+      h[1] = (c >> sizes.pred_bucket_bits) & (sizes.pred_buckets - 1);
+      home_of.push_back(h);
+      crc.push_back(c);
+    end
+    slots = new[2 * sizes.pred_buckets * 4];
+    foreach (slots[i]) slots[i] = -1;
+    foreach (pred_symbol[p]) begin
+      if (!cuckoo_insert(slots, sizes.pred_buckets, p, home_of)) begin
+        err = $sformatf("predicate hash placement failed at predicate %0d of %0d", p,
+                        pred_symbol.size());
+        return 0;
+      end
+    end
+
+    for (int b = 0; b < 2; b++) begin
+      for (int bucket = 0; bucket < sizes.pred_buckets; bucket++) begin
+        gx_tbl_entry_t e;
+        e.sel  = GX_SEL_PRED_HASH0 + b;
+        e.addr = bucket;
+        e.data = '0;
+        for (int k = 0; k < 4; k++) begin
+          int p = slots[((b*sizes.pred_buckets)+bucket)*4+k];
+          if (p >= 0) begin
+            int lsb = k * sizes.pred_entry_w;
+            bit [31:0] c = crc[p];
+            e.data = gx_set(e.data, lsb, 1, 1);
+            e.data = gx_set(e.data, lsb + 1, 10, c[31:22]);
+            e.data = gx_set(e.data, lsb + 11, 6, pred_value[p].len());
+            e.data = gx_set(e.data, lsb + 17, sizes.pred_w, p);
+          end
+        end
+        entries.push_back(e);
+      end
+    end
+
+    foreach (pred_symbol[p]) begin
+      gx_tbl_entry_t e;
+      e.sel  = GX_SEL_PRED_VALUE;
+      e.addr = p;
+      e.data = '0;
+      for (int k = 0; k < pred_value[p].len(); k++)
+      e.data = gx_set(e.data, 8 * k, 8, pred_value[p][k]);
+      e.data = gx_set(e.data, 256, 6, pred_value[p].len());
+      e.data = gx_set(e.data, 262, sizes.nsym_w, pred_symbol[p]);
+      entries.push_back(e);
+    end
+    return 1;
+  endfunction
+
+  // Linear probing from the CRC bucket in the bank of the state's low bit
+  function bit place_transitions(output string err);
+    int used[2][];
+    bit overflow[2][];
+    bit [511:0] bucket_data[2][];
+    int n = sizes.trans_buckets;
+    err = "";
+    longest_chain = 0;
+    for (int b = 0; b < 2; b++) begin
+      used[b] = new[n];
+      overflow[b] = new[n];
+      bucket_data[b] = new[n];
+      for (int i = 0; i < n; i++) begin
+        used[b][i] = 0;
+        overflow[b][i] = 0;
+        bucket_data[b][i] = '0;
+      end
+    end
+
+    foreach (by_number[s]) begin
+      gx_trie_node node = by_number[s];
+      int bank = s % 2;
+      foreach (node.trans_keys[t]) begin
+        longint key = node.trans_keys[t];
+        int sym = (key >> 16) & 16'hFFFF;
+        int pkey = key & 16'hFFFF;
+        bit [31:0] c = gx_crc32c(gx_trans_key_bytes(s, sym));
+        int h = c & (n - 1);
+        int hop = 0;
+        int lsb;
+        while (used[bank][(h+hop)%n] == 4) begin
+          overflow[bank][(h+hop)%n] = 1;
+          hop++;
+          if (hop >= sizes.chain_limit) begin
+            err = $sformatf(
+                "transition of state %0d needs more than the chain limit of %0d buckets",
+                s,
+                sizes.chain_limit
+            );
+            return 0;
+          end
+        end
+        if (hop + 1 > longest_chain) longest_chain = hop + 1;
+        lsb = used[bank][(h+hop)%n] * sizes.trans_entry_w;
+        used[bank][(h+hop)%n]++;
+        bucket_data[bank][(h+hop)%n] = gx_set(bucket_data[bank][(h+hop)%n], lsb, 1, 1);
+        bucket_data[bank][(h+hop)%n] =
+            gx_set(bucket_data[bank][(h+hop)%n], lsb + sizes.te_state, sizes.state_w, s);
+        bucket_data[bank][(h+hop)%n] =
+            gx_set(bucket_data[bank][(h+hop)%n], lsb + sizes.te_sym, sizes.sym_w, sym);
+        bucket_data[bank][(h+hop)%n] =
+            gx_set(bucket_data[bank][(h+hop)%n], lsb + sizes.te_pkey, sizes.pkey_w, pkey);
+        bucket_data[bank][(h+hop)%n] =
+            gx_set(bucket_data[bank][(h+hop)%n], lsb + sizes.te_tgt_a, sizes.tgt_w, target_a[key]);
+        bucket_data[bank][(h+hop)%n] =
+            gx_set(bucket_data[bank][(h+hop)%n], lsb + sizes.te_tgt_b, sizes.tgt_w, target_b[key]);
+      end
+    end
+
+    // Refuse a run of overflow bits as long as the chain limit, which faults any probe in it
+    for (int b = 0; b < 2; b++) begin
+      int run = 0;
+      for (int i = 0; i < 2 * n; i++) begin
+        run = overflow[b][i%n] ? run + 1 : 0;
+        if (run >= sizes.chain_limit) begin
+          err = $sformatf(
+              "bank %0d has %0d overflowing buckets in a row at bucket %0d",
+              b,
+              run,
+              (i - run + 1) % n
+          );
+          return 0;
+        end
+      end
+    end
+
+    for (int b = 0; b < 2; b++) begin
+      for (int i = 0; i < n; i++) begin
+        gx_tbl_entry_t e;
+        e.sel = GX_SEL_TRANS0 + b;
+        e.addr = i;
+        e.data = bucket_data[b][i];
+        e.data[sizes.trans_overflow_bit] = overflow[b][i];
+        entries.push_back(e);
+      end
+    end
+    return 1;
+  endfunction
+
+  // State headers of every numbered state
+  function void write_headers();
+    foreach (by_number[s]) begin
+      gx_trie_node node = by_number[s];
+      gx_tbl_entry_t e;
+      bit named = 0;
+      bit pwild = 0;
+      foreach (node.trans_keys[t]) begin
+        if (((node.trans_keys[t] >> 16) & 16'hFFFF) == sizes.sym_wild) pwild = 1;
+        else named = 1;
+      end
+      e.sel = GX_SEL_HDR0 + (s % 2);
+      e.addr = s / 2;
+      e.data = '0;
+      e.data[0] = named;
+      e.data[1] = pwild;
+      e.data[2] = node.is_desc;
+      e.data = gx_set(e.data, sizes.hdr_wild_a, sizes.tgt_w, node.wild_a);
+      e.data = gx_set(e.data, sizes.hdr_wild_b, sizes.tgt_w, node.wild_b);
+      e.data = gx_set(e.data, sizes.hdr_desc, sizes.tgt_w, node.desc_target);
+      entries.push_back(e);
+    end
+  endfunction
+
+  // Accept map and query list items
+  function bit write_accept_lists(output string err);
+    int item = 0;
+    err = "";
+    for (int s = 0; s < accept_count; s++) begin
+      gx_trie_node node = by_number[s];
+      longint unsigned mask[int];
+      int ids[$] = node.query_ids;
+      gx_tbl_entry_t e;
+      int first = item;
+      ids.sort();
+      foreach (ids[i]) begin
+        if (!mask.exists(ids[i] / 64)) mask[ids[i]/64] = 0;
+        mask[ids[i]/64][ids[i]%64] = 1;
+      end
+      foreach (mask[w]) begin
+        gx_tbl_entry_t q;
+        q.sel  = GX_SEL_QUERY_LIST;
+        q.addr = item;
+        q.data = '0;
+        q.data = gx_set(q.data, 0, 64, mask[w]);
+        q.data = gx_set(q.data, 64, 6, w);
+        entries.push_back(q);
+        item++;
+      end
+      if (item > sizes.queries) begin
+        err = "query list overflows its table";
+        return 0;
+      end
+      e.sel  = GX_SEL_ACCEPT_MAP;
+      e.addr = s;
+      e.data = '0;
+      e.data = gx_set(e.data, 0, sizes.am_items, first);
+      e.data = gx_set(e.data, sizes.am_items, 7, item - first);
+      e.data = gx_set(e.data, sizes.am_count, 13, ids.size());
+      entries.push_back(e);
+    end
+    return 1;
+  endfunction
+
+  // Satisfied predicates of an attribute list
+  function void satisfied_preds(string attr_names[$], string attr_values[$], output int preds[$]);
+    bit seen[int];
+    preds.delete();
+    foreach (attr_names[i]) begin
+      string key;
+      if (!symbol_of.exists(attr_names[i]) || i >= attr_values.size() || attr_values[i].len() > 32)
+        continue;
+      key = pred_name(symbol_of[attr_names[i]], attr_values[i]);
+      if (pred_of.exists(key) && !seen.exists(pred_of[key])) begin
+        seen[pred_of[key]] = 1;
+        preds.push_back(pred_of[key]);
+      end
+    end
+  endfunction
+
+  // NFA step from the trie, for the model's active-set accounting
+  virtual function void next_set(int parent[$], string elem, string attr_names[$],
+                                 string attr_values[$], bit empty, output int next[$]);
+    bit in_set[int];
+    int preds[$];
+    int sym = symbol_of.exists(elem) ? symbol_of[elem] : -1;
+    satisfied_preds(attr_names, attr_values, preds);
+    next.delete();
+    foreach (parent[i]) begin
+      gx_trie_node node;
+      int t = parent[i];
+      int targets[$];
+      if (t < 0 || t >= by_number.size()) continue;
+      node = by_number[t];
+      if (node.is_desc) in_set[t] = 1;
+      targets.push_back(node.desc_target);
+      targets.push_back(node.wild_a);
+      targets.push_back(node.wild_b);
+      if (sym >= 0) begin
+        longint key = trans_key(t, sym, sizes.pkey_none);
+        if (target_a.exists(key)) begin
+          targets.push_back(target_a[key]);
+          targets.push_back(target_b[key]);
+        end
+        foreach (preds[p]) begin
+          key = trans_key(t, sym, preds[p]);
+          if (target_a.exists(key)) begin
+            targets.push_back(target_a[key]);
+            targets.push_back(target_b[key]);
+          end
+        end
+      end
+      foreach (preds[p]) begin
+        longint key = trans_key(t, sizes.sym_wild, preds[p]);
+        if (target_a.exists(key)) begin
+          targets.push_back(target_a[key]);
+          targets.push_back(target_b[key]);
+        end
+      end
+      foreach (targets[k]) if (targets[k] & 1) in_set[targets[k]>>2] = 1;
+    end
+    foreach (in_set[s]) next.push_back(s);
+  endfunction
+endclass

@@ -1,0 +1,63 @@
+// Testbench interfaces
+
+interface gx_ctl_if (
+    input logic clk
+);
+  logic rst_n;
+  longint unsigned cycle;
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+endinterface
+
+interface gx_axis_in_if (
+    input logic clk
+);
+  logic [31:0] tdata;
+  logic [3:0] tkeep;
+  logic tlast;
+  logic tvalid;
+  logic tready;
+endinterface
+
+interface gx_axis_out_if (
+    input logic clk
+);
+  logic [31:0] tdata;
+  logic tlast;
+  logic tvalid;
+  logic tready;
+endinterface
+
+interface gx_axil_if (
+    input logic clk
+);
+  logic [11:0] awaddr;
+  logic awvalid;
+  logic awready;
+  logic [31:0] wdata;
+  logic [3:0] wstrb;
+  logic wvalid;
+  logic wready;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic [11:0] araddr;
+  logic arvalid;
+  logic arready;
+  logic [31:0] rdata;
+  logic [1:0] rresp;
+  logic rvalid;
+  logic rready;
+endinterface
+
+// Step progress of the design: one pulse of step_done per start tag whose step finished,
+// with the cycles the step took and the size of the parent's active set
+interface gx_progress_if (
+    input logic clk
+);
+  logic connected;
+  logic step_done;
+  logic [31:0] step_cycles;
+  logic [31:0] step_states;
+endinterface

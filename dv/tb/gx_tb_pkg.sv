@@ -1,0 +1,16 @@
+// Testbench package
+
+package gx_tb_pkg;
+  `include "gx_types.svh"
+  `include "gx_docgen.svh"
+  `include "gx_querygen.svh"
+  `include "gx_model.svh"
+  `include "gx_compiler.svh"
+  `include "gx_image_sim.svh"
+  `include "gx_axis_driver.svh"
+  `include "gx_result_monitor.svh"
+  `include "gx_axil_agent.svh"
+  `include "gx_scoreboard.svh"
+  `include "gx_env.svh"
+  `include "gx_tests.svh"
+endpackage

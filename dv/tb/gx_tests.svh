@@ -1,0 +1,469 @@
+// Top-level tests
+
+class gx_tests;
+  gx_env env;
+  int unsigned seed;
+
+  function new(gx_env env, int unsigned seed);
+    this.env  = env;
+    this.seed = seed;
+  endfunction
+
+  function int arg(string name, int default_value);
+    int value;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    return default_value;
+  endfunction
+
+  // Check the model against an expectation written by hand
+  function void expect_model(gx_doc_item item, string want);
+    if (item.expected.to_string() != want)
+      env.scoreboard.note_failure($sformatf(
+                                  "model on document %0d %s: %s, the case expects %s",
+                                  item.index,
+                                  item.label,
+                                  item.expected.to_string(),
+                                  want
+                                  ));
+  endfunction
+
+  function void parse_set(string paths[$], output gx_query queries[$]);
+    queries.delete();
+    foreach (paths[i]) begin
+      gx_query q;
+      string   err;
+      if (!gx_parse_query(paths[i], i, q, err)) $fatal(1, "query %s: %s", paths[i], err);
+      queries.push_back(q);
+    end
+  endfunction
+
+  task run(string name);
+    env.start();
+    env.power_up();
+    $display("[%0d] test %s, seed %0d, %s build", env.ctl.cycle, name, seed,
+             env.small_build ? "small" : "large");
+    case (name)
+      "smoke": smoke();
+      "random_wf": random_sets(0);
+      "random_full": random_sets(1);
+      "payment": payment();
+      "malformed": malformed();
+      "cases": cases();
+      default: env.scoreboard.note_failure($sformatf("no test named %s", name));
+    endcase
+    env.finish();
+  endtask
+
+  task smoke();
+    string paths[$] = '{"/a", "/a/b", "/a/*", "/*/b"};
+    gx_query queries[$];
+    string docs[$] = '{
+        "<a/>",
+        "<a><b/></a>",
+        "<a><c/></a>",
+        "<x><b/></x>",
+        "<?xml version=\"1.0\"?>\\n<a>\\n  <b>text</b>\\n  <c/>\\n</a>\\n",
+        "<b><a/></b>",
+        "<a><b></a>",
+        "<a x='1'><b y=\"2\"></b></a>"
+    };
+    string want[$] = '{
+        "seq 0 OK count 1 ids 0",
+        "seq 0 OK count 4 ids 0 1 2 3",
+        "seq 0 OK count 2 ids 0 2",
+        "seq 0 OK count 1 ids 3",
+        "seq 0 OK count 4 ids 0 1 2 3",
+        "seq 0 OK count 0 ids",
+        "seq 0 MALFORMED code 12 offset 9",
+        "seq 0 OK count 4 ids 0 1 2 3"
+    };
+    int resp;
+    parse_set(paths, queries);
+    env.load_queries(queries, 32);
+
+    // Check that table accesses and image registers are refused while accepting
+    env.write_reg(GX_REG_TBL_CMD, 1, GX_RESP_SLVERR, "TBL_CMD");
+    env.write_reg(GX_REG_START_STATE, env.compiler.start_state, GX_RESP_SLVERR, "START_STATE");
+    env.check_reg('h11C, 2, "CNT_REJECTED");
+
+    foreach (docs[i]) begin
+      gx_doc_item item = env.send(gx_unescape(docs[i]), $sformatf("smoke %0d", i));
+      expect_model(item, want[i]);
+    end
+    env.wait_results();
+
+    env.check_reg(GX_REG_CNT_DOCS, docs.size(), "CNT_DOCS");
+    env.check_reg('h104, docs.size() - 1, "CNT_OK");
+    env.check_reg('h108, 1, "CNT_MALFORMED");
+    env.check_reg(GX_REG_CNT_MAL + 4 * 12, 1, "CNT_MAL[12]");
+    env.check_reg('h114, 16, "CNT_MATCHES");
+
+    // Check that a DOC_LIMIT outside its range is refused even while drained
+    env.drain();
+    env.write_reg(GX_REG_DOC_LIMIT, 0, GX_RESP_SLVERR, "DOC_LIMIT");
+    env.check_reg(GX_REG_DOC_LIMIT, 16777216, "DOC_LIMIT");
+
+    // Check that table accesses past the selects or a table's size are refused
+    env.write_reg(GX_REG_TBL_SEL, 12, GX_RESP_OKAY, "TBL_SEL");
+    env.write_reg(GX_REG_TBL_ADDR, 0, GX_RESP_OKAY, "TBL_ADDR");
+    env.write_reg(GX_REG_TBL_CMD, 1, GX_RESP_SLVERR, "TBL_CMD");
+    env.write_reg(GX_REG_TBL_SEL, GX_SEL_TRANS0, GX_RESP_OKAY, "TBL_SEL");
+    env.write_reg(GX_REG_TBL_ADDR, env.sizes.trans_buckets, GX_RESP_OKAY, "TBL_ADDR");
+    env.write_reg(GX_REG_TBL_CMD, 2, GX_RESP_SLVERR, "TBL_CMD");
+    env.axil.forget_stage();
+    env.check_reg('h11C, 5, "CNT_REJECTED");
+
+    // Clear a counter by writing it
+    env.write_reg(GX_REG_CNT_DOCS, 32'hFFFF_FFFF, GX_RESP_OKAY, "CNT_DOCS");
+    env.check_reg(GX_REG_CNT_DOCS, 0, "CNT_DOCS");
+    env.enable();
+    void'(env.send(gx_unescape(docs[1]), "smoke after drain"));
+    env.wait_results();
+
+    // Clear ENABLE in the middle of a long document, then try a table write. The write stages
+    // an entry's own contents, so the image stays intact even if the write were taken.
+    begin
+      string text = "<a>";
+      int resp;
+      longint unsigned sent_before = env.driver.bytes_sent;
+      repeat (1000) text = {text, "<b/>"};
+      text = {text, "</a>"};
+      env.driver.set_stimulus(0, 60, 0, 0);
+      void'(env.send(gx_string_bytes(text), "smoke long document"));
+      while (env.driver.bytes_sent < sent_before + 64) @(posedge env.ctl.clk);
+      env.write_reg(GX_REG_CTRL, 0, GX_RESP_OKAY, "CTRL");
+      env.axil.write_entry(env.compiler.entries[0], resp);
+      if (resp != GX_RESP_SLVERR)
+        env.scoreboard.note_failure(
+            $sformatf("table write with ENABLE clear inside a document got response %0d", resp));
+      env.wait_results();
+      env.driver.set_stimulus(0, 0, 0, 0);
+      env.enable();
+      void'(env.send(gx_unescape(docs[1]), "smoke after the long document"));
+      env.wait_results();
+    end
+  endtask
+
+  // Random documents against query sets drawn from them, reloaded between batches
+  task random_sets(bit full);
+    int sets = arg("GX_SETS", 4);
+    int docs_per_set = arg("GX_DOCS", 200);
+    int query_count = arg("GX_QUERIES", env.small_build ? 128 : 512);
+    int desc = full ? 30 : 0;
+    int pred = full ? 20 : 0;
+    env.driver.set_stimulus(30, 10, 5, 20);
+    env.monitor.backpressure_percent = 30;
+    for (int set = 0; set < sets; set++) begin
+      gx_bytes_t docs[$];
+      gx_query queries[$];
+      for (int i = 0; i < docs_per_set; i++) docs.push_back(env.docgen.random_doc(8, 40));
+      if (set % 2 == 0) env.querygen.from_docs(docs, query_count, desc, pred, 20, queries);
+      else env.querygen.random_set(query_count, 5, desc, pred, 20, queries);
+      env.load_queries(queries);
+      foreach (docs[i]) void'(env.send(docs[i], $sformatf("set %0d document %0d", set, i)));
+      env.wait_results();
+      $display("[%0d] set %0d: %0d documents, %0d passed, %0d failed so far", env.ctl.cycle, set,
+               docs.size(), env.scoreboard.passed, env.scoreboard.failed);
+    end
+  endtask
+
+  task payment();
+    int doc_count = arg("GX_DOCS", 96);
+    int query_count = arg("GX_QUERIES", env.sizes.queries);
+    real target_rate = env.small_build ? 0.9 : 2.5;
+    real rate;
+    gx_bytes_t docs[$];
+    gx_query queries[$];
+    for (int i = 0; i < doc_count; i++) docs.push_back(env.docgen.payment_doc(2048, 8192, 12));
+    // Ask for // on 6% of the steps, about a quarter of the queries, and a predicate wherever
+    // the corpus has an attribute to test, because its documents carry few attributes
+    env.querygen.from_docs(docs, query_count, 6, 100, 10, queries);
+    print_shares(queries);
+    env.load_queries(queries);
+    env.driver.set_stimulus(0, 0, 0, 0);
+    env.monitor.backpressure_percent = 0;
+    env.driver.clear_figures();
+    env.scoreboard.clear_figures();
+    foreach (docs[i]) void'(env.send(docs[i], $sformatf("payment %0d", i)));
+    env.wait_results();
+
+    rate = real'(env.driver.bytes_sent) / real'(env.driver.last_cycle - env.driver.first_cycle + 1);
+    $display("throughput: %0d bytes in %0d cycles, %.3f bytes per cycle (target %.1f)",
+             env.driver.bytes_sent, env.driver.last_cycle - env.driver.first_cycle + 1, rate,
+             target_rate);
+    $display("matches: %0d query IDs over %0d input bytes, %.4f per byte",
+             env.scoreboard.match_count, env.scoreboard.match_bytes,
+             real'(env.scoreboard.match_count) / real'(env.scoreboard.match_bytes));
+    env.scoreboard.print_latency(48);
+    if (rate < target_rate)
+      env.scoreboard.note_failure($sformatf(
+                                  "throughput %.3f bytes per cycle below %.1f", rate, target_rate));
+    if (env.scoreboard.worst_latency > 48)
+      env.scoreboard.note_failure(
+          $sformatf("worst latency %0d cycles over 48", env.scoreboard.worst_latency));
+    if (env.progress.connected !== 1'b1) begin
+      $display("progress: the design's step monitor is not connected, step figures not measured");
+    end else begin
+      $display("progress: %0d steps, %0d over their active-state count plus 16, worst slack %0d",
+               env.steps_seen, env.steps_late, env.worst_step_slack);
+      if (env.steps_late > 0)
+        env.scoreboard.note_failure($sformatf("%0d steps missed the progress bound", env.steps_late
+                                    ));
+    end
+  endtask
+
+  // Report how many queries use // and predicates
+  function void print_shares(gx_query queries[$]);
+    int with_desc = 0;
+    int with_pred = 0;
+    foreach (queries[i]) begin
+      bit desc = 0;
+      bit pred = 0;
+      foreach (queries[i].steps[s]) begin
+        desc |= queries[i].steps[s].desc;
+        pred |= queries[i].steps[s].has_pred;
+      end
+      with_desc += desc;
+      with_pred += pred;
+    end
+    $display("query set: %0d queries, %0d with //, %0d with a predicate", queries.size(),
+             with_desc, with_pred);
+  endfunction
+
+  // Each bad document is followed by a good one whose result is checked too
+  task malformed();
+    int pairs = arg("GX_DOCS", 500);
+    int limited = arg("GX_LIMITED", 20);
+    int status_seen[3][16];
+    gx_bytes_t sample[$];
+    gx_query queries[$];
+    string missing = "";
+    for (int i = 0; i < 20; i++) sample.push_back(env.docgen.random_doc(6, 30));
+    env.querygen.from_docs(sample, env.small_build ? 64 : 256, 20, 20, 20, queries);
+    env.load_queries(queries);
+    env.driver.set_stimulus(20, 10, 5, 20);
+    env.monitor.backpressure_percent = 20;
+
+    for (int i = 0; i < pairs + limited; i++) begin
+      string how;
+      gx_bytes_t good = env.docgen.random_doc(6, 30);
+      gx_bytes_t bad;
+      gx_bytes_t empty;
+      gx_doc_item item;
+
+      // Run the last pairs with a short DOC_LIMIT
+      if (i == pairs) begin
+        env.wait_results();
+        env.drain();
+        env.set_doc_limit(256);
+        env.enable();
+      end
+      if (i == 0) begin
+        bad = empty;
+        how = "empty document";
+      end else begin
+        bad = env.docgen.mutate(good, how);
+      end
+      item = env.send(bad, $sformatf("bad %0d (%s)", i, how));
+      if (item.expected.status != GX_OK) status_seen[item.expected.status][item.expected.field] = 1;
+      void'(env.send(env.docgen.random_doc(6, 30), $sformatf("good after bad %0d", i)));
+      if (i % 50 == 49) begin
+        env.wait_results();
+        $display("[%0d] %0d pairs queued, %0d passed, %0d failed so far", env.ctl.cycle, i + 1,
+                 env.scoreboard.passed, env.scoreboard.failed);
+      end
+    end
+    env.wait_results();
+    env.drain();
+    env.set_doc_limit(16777216);
+    env.enable();
+
+    for (int code = 1; code <= 14; code++)
+      if (!status_seen[GX_MALFORMED][code]) missing = {missing, $sformatf(" MALFORMED %0d", code)};
+    for (int code = 1; code <= 6; code++)
+      if (!status_seen[GX_OVERFLOW][code]) missing = {missing, $sformatf(" OVERFLOW %0d", code)};
+    if (missing != "") $display("codes not reached by the campaign:%s", missing);
+    else $display("every MALFORMED code and OVERFLOW limit reached");
+  endtask
+
+  // Replay every case file against the model and the design
+  task cases();
+    string dir = "dv/tests/cases";
+    string work_dir = "build";
+    string list_file;
+    string files[$];
+    string line;
+    string loaded_text = "";
+    bit have_set = 0;
+    int skipped = 0;
+    int fd;
+    void'($value$plusargs("GX_CASES_DIR=%s", dir));
+    void'($value$plusargs("GX_WORK_DIR=%s", work_dir));
+    list_file = $sformatf("%s/gx_case_files_%0d.txt", work_dir, seed);
+    if ($system($sformatf("mkdir -p %s && ls -1 %s/*.case > %s", work_dir, dir, list_file)) != 0)
+      $fatal(1, "no case files in %s", dir);
+    fd = $fopen(list_file, "r");
+    while ($fgets(
+        line, fd
+    )) begin
+      line = chomp(line);
+      if (line != "") files.push_back(line);
+    end
+    $fclose(fd);
+    foreach (files[i]) begin
+      bit ran;
+      run_case(files[i], loaded_text, have_set, ran);
+      if (!ran) skipped++;
+      if (i % 25 == 24) begin
+        env.wait_results();
+        $display("[%0d] %0d of %0d case files, %0d passed, %0d failed so far", env.ctl.cycle,
+                 i + 1, files.size(), env.scoreboard.passed, env.scoreboard.failed);
+      end
+    end
+    env.wait_results();
+    $display("%0d case files replayed, %0d skipped because they are written for the other build",
+             files.size() - skipped, skipped);
+  endtask
+
+  function string chomp(string s);
+    while (s.len() > 0 && (s[s.len()-1] == 8'h0A || s[s.len()-1] == 8'h0D))
+    s = s.substr(0, s.len() - 2);
+    return s;
+  endfunction
+
+  function void split(string s, output string words[$]);
+    string word = "";
+    words.delete();
+    for (int i = 0; i <= s.len(); i++) begin
+      if (i == s.len() || s[i] == " ") begin
+        if (word != "") words.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(s[i])};
+      end
+    end
+  endfunction
+
+  function int code_of(int status, string name);
+    string malformed[$] = '{
+        "",
+        "UTF8",
+        "CHAR",
+        "EOF",
+        "DOCTYPE",
+        "XMLDECL",
+        "SYNTAX",
+        "ROOT",
+        "CDEND",
+        "REFSYNTAX",
+        "REFNAME",
+        "REFCHAR",
+        "MISMATCH",
+        "DUPATTR",
+        "COMMENT"
+    };
+    string overflow[$] = '{"", "NAMELEN", "ATTRS", "DOCLEN", "DEPTH", "ACTIVE", "TABLE"};
+    if (status == GX_MALFORMED) foreach (malformed[c]) if (c > 0 && malformed[c] == name) return c;
+    if (status == GX_OVERFLOW) foreach (overflow[c]) if (c > 0 && overflow[c] == name) return c;
+    return -1;
+  endfunction
+
+  // One document per file; returns 0 when the file is for the other build
+  task run_case(string file, inout string loaded_text, inout bit have_set, output bit ran);
+    gx_query queries[$];
+    string set_text;
+    int limit;
+    gx_bytes_t doc;
+    gx_result want;
+    bit for_this_build;
+    gx_doc_item item;
+    parse_case(file, queries, set_text, limit, doc, want, for_this_build);
+    ran = for_this_build;
+    if (!for_this_build) return;
+
+    // Reload only when the query set or the limit changes
+    if (!have_set || set_text != loaded_text || limit != env.doc_limit) env.wait_results();
+    if (!have_set || set_text != loaded_text) begin
+      env.load_queries(queries);
+      loaded_text = set_text;
+      have_set = 1;
+    end
+    if (limit != env.doc_limit) begin
+      env.drain();
+      env.set_doc_limit(limit);
+      env.enable();
+    end
+    item = env.send(doc, file);
+    if (!item.expected.same_as(want))
+      env.scoreboard.note_failure(
+          $sformatf(
+          "model on %s: %s, the case expects %s", file, item.expected.to_string(), want.to_string()
+          ));
+  endtask
+
+  function void parse_case(string file, output gx_query queries[$], output string set_text,
+                           output int limit, output gx_bytes_t doc, output gx_result want,
+                           output bit for_this_build);
+    int fd = $fopen(file, "r");
+    string line;
+    bit have_expect = 0;
+    queries.delete();
+    doc.delete();
+    set_text = "";
+    limit = 16777216;
+    want = new();
+    for_this_build = 1;
+    if (fd == 0) $fatal(1, "cannot open %s", file);
+    while ($fgets(
+        line, fd
+    )) begin
+      string words[$];
+      string rest = "";
+      int space = 0;
+      line = chomp(line);
+      if (line.len() == 0 || line[0] == "#") continue;
+      split(line, words);
+      while (space < line.len() && line[space] != " ") space++;
+      if (space + 1 < line.len()) rest = line.substr(space + 1, line.len() - 1);
+      case (words[0])
+        "build":
+        for_this_build = words.size() > 1 && words[1] == (env.small_build ? "small" : "large");
+        "limit": limit = words[1].atoi();
+        "query": begin
+          gx_query q;
+          string   err;
+          string   path = words.size() > 2 ? rest.substr(words[1].len() + 1, rest.len() - 1) : "";
+          if (!gx_parse_query(gx_bytes_string(gx_unescape(path)), words[1].atoi(), q, err))
+            $fatal(1, "%s: %s in %s", file, err, line);
+          queries.push_back(q);
+          set_text = {set_text, "\n", words[1], " ", path};
+        end
+        "doc": begin
+          gx_bytes_t bytes = gx_unescape(rest);
+          foreach (bytes[k]) doc.push_back(bytes[k]);
+        end
+        "rep": begin
+          string text = words.size() > 2 ? rest.substr(words[1].len() + 1, rest.len() - 1) : "";
+          gx_bytes_t bytes = gx_unescape(text);
+          repeat (words[1].atoi()) foreach (bytes[k]) doc.push_back(bytes[k]);
+        end
+        "expect": begin
+          have_expect = 1;
+          if (words.size() > 1 && words[1] == "OK") begin
+            want.status = GX_OK;
+            for (int k = 2; k < words.size(); k++) want.ids.push_back(words[k].atoi());
+            want.field = want.ids.size();
+          end else begin
+            want.status = words.size() > 1 && words[1] == "MALFORMED" ? GX_MALFORMED : GX_OVERFLOW;
+            want.field  = words.size() == 4 ? code_of(want.status, words[2]) : -1;
+            if (want.field < 0) $fatal(1, "%s: bad expect line %s", file, line);
+            want.offset = words[3].atoi();
+          end
+        end
+        default: $fatal(1, "%s: unknown line %s", file, line);
+      endcase
+    end
+    $fclose(fd);
+    if (!have_expect) $fatal(1, "%s: no expect line", file);
+  endfunction
+endclass
