@@ -196,6 +196,8 @@ class gx_env;
     axil.idle_bus();
     repeat (10) @(posedge ctl.clk);
     ctl.rst_n <= 1'b1;
+    // Masters may raise valid only from the first edge that samples the release
+    @(posedge ctl.clk);
     scoreboard.restart();
     axil.forget_stage();
     doc_limit = 16777216;

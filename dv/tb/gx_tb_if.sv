@@ -16,7 +16,8 @@ interface gx_axis_in_if (
   logic [31:0] tdata;
   logic [3:0] tkeep;
   logic tlast;
-  logic tvalid;
+  // Masters drive valid low from time zero, as the protocol asks during reset
+  logic tvalid = 1'b0;
   logic tready;
 endinterface
 
@@ -26,29 +27,29 @@ interface gx_axis_out_if (
   logic [31:0] tdata;
   logic tlast;
   logic tvalid;
-  logic tready;
+  logic tready = 1'b0;
 endinterface
 
 interface gx_axil_if (
     input logic clk
 );
   logic [11:0] awaddr;
-  logic awvalid;
+  logic awvalid = 1'b0;
   logic awready;
   logic [31:0] wdata;
   logic [3:0] wstrb;
-  logic wvalid;
+  logic wvalid = 1'b0;
   logic wready;
   logic [1:0] bresp;
   logic bvalid;
-  logic bready;
+  logic bready = 1'b0;
   logic [11:0] araddr;
-  logic arvalid;
+  logic arvalid = 1'b0;
   logic arready;
   logic [31:0] rdata;
   logic [1:0] rresp;
   logic rvalid;
-  logic rready;
+  logic rready = 1'b0;
 endinterface
 
 // Step progress of the design: one pulse of step_done per start tag whose step finished,
