@@ -5,6 +5,7 @@ import argparse
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import time
@@ -66,7 +67,7 @@ def expand_lists(test):
     return words
 
 
-def run_one(test, template, build_dir, timeout):
+def run_one(test, template, root, build_dir, timeout):
     log_path = os.path.join(build_dir, f"{test['name']}.log")
     command = template.format(
         files=" ".join(shlex.quote(w) for w in expand_lists(test)),
@@ -75,14 +76,15 @@ def run_one(test, template, build_dir, timeout):
         args=" ".join(shlex.quote(a) for a in test["args"]),
     )
     start = time.time()
+    # Run in a session of its own so that a time-out ends the whole process group
+    process = subprocess.Popen(command, shell=True, cwd=root, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True,
-                                text=True, timeout=timeout)
-        output = result.stdout + result.stderr
-        code = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = (expired.stdout or b"").decode(errors="replace") if isinstance(
-            expired.stdout, bytes) else (expired.stdout or "")
+        output, _ = process.communicate(timeout=timeout)
+        code = process.returncode
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
         output += f"\nregress: wall-clock limit of {timeout} s reached\n"
         code = -1
     elapsed = time.time() - start
@@ -114,23 +116,25 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--root", default=ROOT, help="tree to run the tests in")
     args = parser.parse_args()
 
     if not args.template:
         sys.exit("regress: no simulator command (SIM_TEMPLATE) given")
-    tests = load_tests(os.path.join(ROOT, args.list))
+    root = os.path.abspath(args.root)
+    tests = load_tests(os.path.join(root, args.list))
     if args.only:
         tests = [t for t in tests if re.search(args.only, t["name"])]
     if not tests:
         sys.exit("regress: no test selected")
-    known = load_known(os.path.join(ROOT, args.known))
-    build_dir = os.path.join(ROOT, args.build_dir)
+    known = load_known(os.path.join(root, args.known))
+    build_dir = os.path.join(root, args.build_dir)
     os.makedirs(build_dir, exist_ok=True)
 
     print(f"regress: {len(tests)} tests, {args.jobs} at a time", flush=True)
     results = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, t, args.template, build_dir, args.timeout) for t in tests]
+        futures = [pool.submit(run_one, t, args.template, root, build_dir, args.timeout) for t in tests]
         for future in futures:
             name, verdict, why, elapsed, log_path = future.result()
             if verdict == "FAIL" and name in known:
@@ -142,7 +146,7 @@ def main():
     failed = [r for r in results if r[1] == "FAIL"]
     expected = [r for r in results if r[1] == "KNOWN"]
     for name, _, _, log_path in failed:
-        print(f"regress: failed {name}, log {os.path.relpath(log_path, ROOT)}")
+        print(f"regress: failed {name}, log {os.path.relpath(log_path, root)}")
     for name, _, _, _ in expected:
         print(f"regress: known issue {name}: {known[name]}")
     for name in sorted(set(known) & {r[0] for r in results if r[1] == "PASS"}):
