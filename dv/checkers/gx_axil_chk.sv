@@ -47,6 +47,11 @@ module gx_axil_chk #(
     end
   end
 
+  // Skip the power-up edge, which samples state that no reset edge has cleared yet
+  reg started;
+  initial started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   // Flag reset up to the first edge after its release
   reg in_reset;
   always @(posedge clk or negedge rst_n) begin
@@ -63,7 +68,7 @@ module gx_axil_chk #(
 
   // Reset
   axil_no_valid_in_reset :
-  assert property (@(posedge clk) in_reset |-> !any_valid)
+  assert property (@(posedge clk) started && in_reset |-> !any_valid)
   else $error("gx_axil_chk: valid high during reset");
 
   // Unknown values

@@ -13,6 +13,11 @@ module gx_axis_chk #(
 );
 
   // Flag reset up to the first edge after its release
+  // Skip the power-up edge, which samples state that no reset edge has cleared yet
+  reg started;
+  initial started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   reg in_reset;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) in_reset <= 1'b1;
@@ -24,7 +29,7 @@ module gx_axis_chk #(
 
   // Reset
   axis_no_valid_in_reset :
-  assert property (@(posedge clk) in_reset |-> !tvalid)
+  assert property (@(posedge clk) started && in_reset |-> !tvalid)
   else $error("gx_axis_chk: tvalid high during reset");
 
   // Unknown values

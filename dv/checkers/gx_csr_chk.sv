@@ -59,6 +59,11 @@ module gx_csr_chk #(
     else if (ack_wait != ACK_WAIT_MAX) ack_wait <= ack_wait + 1'b1;
   end
 
+  // Skip the power-up edge, which samples state that no reset edge has cleared yet
+  reg started;
+  initial started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   // Flag reset up to the first edge after its release
   reg in_reset;
   always @(posedge clk or negedge rst_n) begin
@@ -68,7 +73,7 @@ module gx_csr_chk #(
 
   // Slave quiet in reset and before the sweep is done
   csr_quiet_before_ready :
-  assert property (@(posedge clk) in_reset || !gx_csr_ready_q |-> quiet_slave)
+  assert property (@(posedge clk) started && (in_reset || !gx_csr_ready_q) |-> quiet_slave)
   else $error("gx_csr_chk: slave active before READY");
 
   csr_ready_stays :

@@ -85,6 +85,11 @@ module gx_xpf_chk (
   );
 
   // Flag reset up to the first edge after its release
+  // Skip the power-up edge, which samples state that no reset edge has cleared yet
+  reg started;
+  initial started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   reg in_reset;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) in_reset <= 1'b1;
@@ -94,7 +99,7 @@ module gx_xpf_chk (
   // Keep every ready low during reset
   xpf_ready_low_in_reset :
   assert property (@(posedge clk)
-      in_reset |-> !s_axis_tready && !s_axil_awready && !s_axil_wready && !s_axil_arready)
+      started && in_reset |-> !s_axis_tready && !s_axil_awready && !s_axil_wready && !s_axil_arready)
   else $error("gx_xpf_chk: ready high during reset");
 
 endmodule

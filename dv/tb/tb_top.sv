@@ -11,9 +11,14 @@ module tb;
   tb_needs_GX_BUILD_LARGE_or_GX_BUILD_SMALL missing_build_define ();
 `endif
 
+  // Start the clock after the reset edge, so that a random start state is
+  // cleared by that edge before any flop or checker samples it
   logic clk;
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
+  initial begin
+    clk = 1'b0;
+    #2;
+    forever #1 clk = ~clk;
+  end
 
   gx_ctl_if ctl (.clk(clk));
   gx_axis_in_if axis_in (.clk(clk));
@@ -21,7 +26,10 @@ module tb;
   gx_axil_if axil (.clk(clk));
   gx_progress_if progress (.clk(clk));
 
-  initial ctl.rst_n = 1'b0;
+  initial begin
+    ctl.rst_n = 1'b1;
+    #1 ctl.rst_n = 1'b0;
+  end
 
   gx_xpf dut (
       .clk(clk),
