@@ -1,0 +1,1324 @@
+// NFA step engine and active-state stack testbench
+`timescale 1ns / 1ps
+module tb_gx_nfa;
+
+  `include "gx_params.vh"
+
+`ifdef GX_NFA_TB_GEN_W
+  localparam int GEN_W = `GX_NFA_TB_GEN_W;
+`else
+  localparam int GEN_W = 4;
+`endif
+  localparam int SPW = 2 * GX_LANES;
+  localparam int USED_W = GX_ACT_W + 1;
+  localparam int BOUND = 16;
+
+  // Symbols of the test images
+  localparam int SYM_A = 1;
+  localparam int SYM_B = 2;
+  localparam int SYM_C = 3;
+  localparam int SYM_D = 4;
+
+  typedef struct {
+    int kind;
+    int sym;
+    int pred;
+    bit empty;
+    int off;
+    int status;
+    int code;
+  } tag_event_t;
+
+  typedef struct {
+    int kind;
+    int state;
+    int off;
+    int status;
+    int code;
+  } accept_event_t;
+
+  typedef struct {
+    int parent;
+    int set_size;
+    int probes;
+    bit check_set;
+    int doc;
+  } step_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // Tag events
+  logic gx_prd_te_valid = 1'b0;
+  logic gx_nfa_te_ready;
+  logic [2:0] gx_prd_te_kind = '0;
+  logic [GX_SYM_W-1:0] gx_prd_te_sym = '0;
+  logic [GX_PRED_W-1:0] gx_prd_te_pred = '0;
+  logic gx_prd_te_empty = 1'b0;
+  logic [GX_OFF_W-1:0] gx_prd_te_off = '0;
+  logic [1:0] gx_prd_te_status = '0;
+  logic [3:0] gx_prd_te_code = '0;
+
+  // Accept events
+  logic gx_nfa_ae_valid;
+  logic gx_res_ae_ready = 1'b1;
+  logic [1:0] gx_nfa_ae_kind;
+  logic [GX_QID_W-1:0] gx_nfa_ae_state;
+  logic [GX_OFF_W-1:0] gx_nfa_ae_off;
+  logic [1:0] gx_nfa_ae_status;
+  logic [3:0] gx_nfa_ae_code;
+
+  // Registers and table bus
+  logic [GX_STATE_W-1:0] gx_csr_start_state = '0;
+  logic [GX_STATE_W:0] gx_csr_accept_count = '0;
+  logic gx_csr_tbl_req = 1'b0;
+  logic gx_csr_tbl_we = 1'b0;
+  logic [3:0] gx_csr_tbl_sel = '0;
+  logic [GX_TBL_ADDR_W-1:0] gx_csr_tbl_addr = '0;
+  logic [GX_TBL_DATA_W-1:0] gx_csr_tbl_wdata = '0;
+  logic gx_nfa_tbl_ack;
+  logic [GX_TBL_DATA_W-1:0] gx_nfa_tbl_rdata;
+  logic gx_nfa_credit_ret;
+  logic gx_nfa_idle;
+  logic gx_nfa_table_fault;
+
+  // Stack interface
+  logic gx_nfa_op_valid;
+  logic gx_stk_op_ready;
+  logic gx_nfa_op_begin;
+  logic gx_nfa_op_commit;
+  logic gx_nfa_op_pop;
+  logic gx_nfa_op_reset;
+  logic [SPW-1:0] gx_nfa_op_mask;
+  logic [SPW-1:0] gx_nfa_op_marks;
+  logic [SPW*GX_STATE_W-1:0] gx_nfa_op_states;
+  logic gx_stk_cm_valid;
+  logic gx_stk_cm_ovf;
+  logic [USED_W-1:0] gx_stk_cm_count;
+  logic gx_nfa_rd_req;
+  logic [GX_DEPTH_W-1:0] gx_nfa_rd_depth;
+  logic gx_nfa_rd_live;
+  logic [1:0] gx_nfa_rd_seq;
+  logic gx_stk_pw_valid;
+  logic gx_nfa_pw_ready;
+  logic [SPW-1:0] gx_stk_pw_mask;
+  logic [SPW*GX_STATE_W-1:0] gx_stk_pw_states;
+  logic gx_stk_pw_last;
+  logic gx_stk_idle;
+  logic gx_stk_ready;
+  logic [GX_DEPTH_W-1:0] gx_stk_depth;
+
+  gx_nfa u_nfa (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .gx_prd_te_valid    (gx_prd_te_valid),
+      .gx_nfa_te_ready    (gx_nfa_te_ready),
+      .gx_prd_te_kind     (gx_prd_te_kind),
+      .gx_prd_te_sym      (gx_prd_te_sym),
+      .gx_prd_te_pred     (gx_prd_te_pred),
+      .gx_prd_te_empty    (gx_prd_te_empty),
+      .gx_prd_te_off      (gx_prd_te_off),
+      .gx_prd_te_status   (gx_prd_te_status),
+      .gx_prd_te_code     (gx_prd_te_code),
+      .gx_nfa_ae_valid    (gx_nfa_ae_valid),
+      .gx_res_ae_ready    (gx_res_ae_ready),
+      .gx_nfa_ae_kind     (gx_nfa_ae_kind),
+      .gx_nfa_ae_state    (gx_nfa_ae_state),
+      .gx_nfa_ae_off      (gx_nfa_ae_off),
+      .gx_nfa_ae_status   (gx_nfa_ae_status),
+      .gx_nfa_ae_code     (gx_nfa_ae_code),
+      .gx_csr_start_state (gx_csr_start_state),
+      .gx_csr_accept_count(gx_csr_accept_count),
+      .gx_csr_tbl_req     (gx_csr_tbl_req),
+      .gx_csr_tbl_we      (gx_csr_tbl_we),
+      .gx_csr_tbl_sel     (gx_csr_tbl_sel),
+      .gx_csr_tbl_addr    (gx_csr_tbl_addr),
+      .gx_csr_tbl_wdata   (gx_csr_tbl_wdata),
+      .gx_nfa_tbl_ack     (gx_nfa_tbl_ack),
+      .gx_nfa_tbl_rdata   (gx_nfa_tbl_rdata),
+      .gx_nfa_credit_ret  (gx_nfa_credit_ret),
+      .gx_nfa_idle        (gx_nfa_idle),
+      .gx_nfa_table_fault (gx_nfa_table_fault),
+      .gx_nfa_op_valid    (gx_nfa_op_valid),
+      .gx_stk_op_ready    (gx_stk_op_ready),
+      .gx_nfa_op_begin    (gx_nfa_op_begin),
+      .gx_nfa_op_commit   (gx_nfa_op_commit),
+      .gx_nfa_op_pop      (gx_nfa_op_pop),
+      .gx_nfa_op_reset    (gx_nfa_op_reset),
+      .gx_nfa_op_mask     (gx_nfa_op_mask),
+      .gx_nfa_op_marks    (gx_nfa_op_marks),
+      .gx_nfa_op_states   (gx_nfa_op_states),
+      .gx_stk_cm_valid    (gx_stk_cm_valid),
+      .gx_stk_cm_ovf      (gx_stk_cm_ovf),
+      .gx_stk_cm_count    (gx_stk_cm_count),
+      .gx_nfa_rd_req      (gx_nfa_rd_req),
+      .gx_nfa_rd_depth    (gx_nfa_rd_depth),
+      .gx_nfa_rd_live     (gx_nfa_rd_live),
+      .gx_nfa_rd_seq      (gx_nfa_rd_seq),
+      .gx_stk_pw_valid    (gx_stk_pw_valid),
+      .gx_nfa_pw_ready    (gx_nfa_pw_ready),
+      .gx_stk_pw_mask     (gx_stk_pw_mask),
+      .gx_stk_pw_states   (gx_stk_pw_states),
+      .gx_stk_pw_last     (gx_stk_pw_last)
+  );
+
+  gx_stk #(
+      .GEN_W(GEN_W)
+  ) u_stk (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .gx_nfa_op_valid (gx_nfa_op_valid),
+      .gx_stk_op_ready (gx_stk_op_ready),
+      .gx_nfa_op_begin (gx_nfa_op_begin),
+      .gx_nfa_op_commit(gx_nfa_op_commit),
+      .gx_nfa_op_pop   (gx_nfa_op_pop),
+      .gx_nfa_op_reset (gx_nfa_op_reset),
+      .gx_nfa_op_mask  (gx_nfa_op_mask),
+      .gx_nfa_op_marks (gx_nfa_op_marks),
+      .gx_nfa_op_states(gx_nfa_op_states),
+      .gx_stk_cm_valid (gx_stk_cm_valid),
+      .gx_stk_cm_ovf   (gx_stk_cm_ovf),
+      .gx_stk_cm_count (gx_stk_cm_count),
+      .gx_nfa_rd_req   (gx_nfa_rd_req),
+      .gx_nfa_rd_depth (gx_nfa_rd_depth),
+      .gx_nfa_rd_live  (gx_nfa_rd_live),
+      .gx_nfa_rd_seq   (gx_nfa_rd_seq),
+      .gx_stk_pw_valid (gx_stk_pw_valid),
+      .gx_nfa_pw_ready (gx_nfa_pw_ready),
+      .gx_stk_pw_mask  (gx_stk_pw_mask),
+      .gx_stk_pw_states(gx_stk_pw_states),
+      .gx_stk_pw_last  (gx_stk_pw_last),
+      .gx_stk_idle     (gx_stk_idle),
+      .gx_stk_ready    (gx_stk_ready),
+      .gx_stk_depth    (gx_stk_depth)
+  );
+
+  // Bucket reads past the first of a chain, counted for the bound waiver
+  logic [GX_LANES-1:0] chain_reads;
+  genvar gl;
+  generate
+    for (gl = 0; gl < GX_LANES; gl++) begin : g_hops
+      assign chain_reads[gl] = u_nfa.g_lane[gl].u_lane.gx_nfa_spawn;
+    end
+  endgenerate
+
+  int passed = 0;
+  int failed = 0;
+  int case_errors = 0;
+
+  function automatic void fail(input string what);
+    case_errors++;
+    if (case_errors <= 10) $display("  FAIL %s", what);
+  endfunction
+
+  // CRC-32C of a probe key, as the specification defines it
+  function automatic int unsigned key_crc(input int state, input int sym);
+    bit [31:0] crc = 32'hFFFF_FFFF;
+    bit [7:0] bytes[4];
+    bytes[0] = state[7:0];
+    bytes[1] = state[15:8];
+    bytes[2] = sym[7:0];
+    bytes[3] = sym[15:8];
+    foreach (bytes[n]) begin
+      crc = crc ^ {24'd0, bytes[n]};
+      repeat (8) crc = crc[0] ? ((crc >> 1) ^ 32'h82F6_3B78) : (crc >> 1);
+    end
+    return ~crc;
+  endfunction
+
+  function automatic int bucket_of(input int state, input int sym);
+    return key_crc(state, sym) % GX_TBKT;
+  endfunction
+
+  // Image held by the testbench
+  logic [GX_HDR_W-1:0] hdr_img[int];
+  logic [GX_TBUCKET_W-1:0] bkt_img[2][int];
+  bit hdr_dirty[int];
+  bit bkt_dirty[2][int];
+
+  function automatic int tgt(input int state, input bit mark);
+    return (state << 2) | (int'(mark) << 1) | 1;
+  endfunction
+
+  function automatic void set_hdr(input int state, input bit named, input bit pwild,
+                                  input bit self_loop, input int wild_a, input int wild_b,
+                                  input int desc);
+    logic [GX_HDR_W-1:0] h = '0;
+    h[GX_HDR_NAMED] = named;
+    h[GX_HDR_PWILD] = pwild;
+    h[GX_HDR_SELF] = self_loop;
+    h[GX_HDR_WILD_A+:GX_TGT_W] = wild_a;
+    h[GX_HDR_WILD_B+:GX_TGT_W] = wild_b;
+    h[GX_HDR_DESC+:GX_TGT_W] = desc;
+    hdr_img[state] = h;
+  endfunction
+
+  function automatic logic [GX_TBUCKET_W-1:0] get_bkt(input int bank, input int index);
+    if (bkt_img[bank].exists(index)) return bkt_img[bank][index];
+    return '0;
+  endfunction
+
+  // Place a transition in the first free entry of its chain
+  function automatic void add_trans(input int state, input int sym, input int pkey, input int ta,
+                                    input int tb);
+    int bank = state & 1;
+    int index = bucket_of(state, sym);
+    logic [GX_TENT_W-1:0] ent = '0;
+    logic [GX_TBUCKET_W-1:0] bkt;
+    ent[GX_TE_VALID] = 1'b1;
+    ent[GX_TE_STATE+:GX_STATE_W] = state;
+    ent[GX_TE_SYM+:GX_SYM_W] = sym;
+    ent[GX_TE_PKEY+:GX_PKEY_W] = pkey;
+    ent[GX_TE_TGT_A+:GX_TGT_W] = ta;
+    ent[GX_TE_TGT_B+:GX_TGT_W] = tb;
+    for (int hop = 0; hop < GX_TBKT; hop++) begin
+      bkt = get_bkt(bank, index);
+      for (int k = 0; k < 4; k++) begin
+        if (!bkt[k*GX_TENT_W+GX_TE_VALID]) begin
+          bkt[k*GX_TENT_W+:GX_TENT_W] = ent;
+          bkt_img[bank][index] = bkt;
+          return;
+        end
+      end
+      bkt[GX_TBUCKET_W-1] = 1'b1;
+      bkt_img[bank][index] = bkt;
+      index = (index + 1) % GX_TBKT;
+    end
+  endfunction
+
+  // Fill buckets with entries of a state that is never active
+  function automatic void fill_chain(input int bank, input int first, input int count,
+                                     input bit overflow_last);
+    logic [GX_TBUCKET_W-1:0] bkt;
+    for (int n = 0; n < count; n++) begin
+      int index = (first + n) % GX_TBKT;
+      bkt = '0;
+      for (int k = 0; k < 4; k++) begin
+        bkt[k*GX_TENT_W+GX_TE_VALID] = 1'b1;
+        bkt[k*GX_TENT_W+GX_TE_STATE+:GX_STATE_W] = GX_STATES - 2 + bank;
+        bkt[k*GX_TENT_W+GX_TE_SYM+:GX_SYM_W] = k;
+        bkt[k*GX_TENT_W+GX_TE_PKEY+:GX_PKEY_W] = GX_PKEY_NONE;
+      end
+      bkt[GX_TBUCKET_W-1]  = (n != count - 1) || overflow_last;
+      bkt_img[bank][index] = bkt;
+    end
+  endfunction
+
+  // Table bus
+  task automatic tbl_access(input bit we, input int sel, input int addr,
+                            input logic [GX_TBL_DATA_W-1:0] wdata,
+                            output logic [GX_TBL_DATA_W-1:0] rdata);
+    int waited = 0;
+    @(posedge clk);
+    gx_csr_tbl_req <= 1'b1;
+    gx_csr_tbl_we <= we;
+    gx_csr_tbl_sel <= sel;
+    gx_csr_tbl_addr <= addr;
+    gx_csr_tbl_wdata <= wdata;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!gx_nfa_tbl_ack && waited < 50);
+    rdata = gx_nfa_tbl_rdata;
+    if (!gx_nfa_tbl_ack) fail($sformatf("no table ack for select %0d", sel));
+    gx_csr_tbl_req <= 1'b0;
+  endtask
+
+  task automatic tbl_write(input int sel, input int addr, input logic [GX_TBL_DATA_W-1:0] wdata);
+    logic [GX_TBL_DATA_W-1:0] unused;
+    tbl_access(1'b1, sel, addr, wdata, unused);
+  endtask
+
+  // Write the image, zeroing what the last one left
+  task automatic load_image();
+    foreach (hdr_dirty[s]) if (!hdr_img.exists(s)) tbl_write(GX_TBL_NFA_HDR0 + (s & 1), s >> 1, '0);
+    for (int b = 0; b < 2; b++)
+      foreach (bkt_dirty[b][i]) if (!bkt_img[b].exists(i)) tbl_write(GX_TBL_NFA_TRANS0 + b, i, '0);
+    hdr_dirty.delete();
+    bkt_dirty[0].delete();
+    bkt_dirty[1].delete();
+    foreach (hdr_img[s]) begin
+      tbl_write(GX_TBL_NFA_HDR0 + (s & 1), s >> 1, GX_TBL_DATA_W'(hdr_img[s]));
+      hdr_dirty[s] = 1'b1;
+    end
+    for (int b = 0; b < 2; b++)
+      foreach (bkt_img[b][i]) begin
+        tbl_write(GX_TBL_NFA_TRANS0 + b, i, GX_TBL_DATA_W'(bkt_img[b][i]));
+        bkt_dirty[b][i] = 1'b1;
+      end
+  endtask
+
+  task automatic new_image(input int start, input int accept_count);
+    hdr_img.delete();
+    bkt_img[0].delete();
+    bkt_img[1].delete();
+    gx_csr_start_state  = start;
+    gx_csr_accept_count = accept_count;
+  endtask
+
+  // Reference model of the step
+  function automatic logic [GX_HDR_W-1:0] model_hdr(input int state);
+    if (hdr_img.exists(state)) return hdr_img[state];
+    return '0;
+  endfunction
+
+  function automatic void add_target(ref int raw[$], input int field);
+    if (field & 1) raw.push_back(field >> 2);
+  endfunction
+
+  function automatic void model_probe(input int state, input int sym, input int preds[$],
+                                      ref int raw[$], ref bit fault);
+    int bank = state & 1;
+    int index = bucket_of(state, sym);
+    logic [GX_TBUCKET_W-1:0] bkt;
+    for (int hop = 0; hop < GX_CHAIN_LIMIT; hop++) begin
+      bkt = get_bkt(bank, index);
+      for (int k = 0; k < 4; k++) begin
+        logic [GX_TENT_W-1:0] ent = bkt[k*GX_TENT_W+:GX_TENT_W];
+        int pkey = ent[GX_TE_PKEY+:GX_PKEY_W];
+        bit key_ok = pkey == GX_PKEY_NONE;
+        foreach (preds[p]) if (preds[p] == pkey) key_ok = 1'b1;
+        if (ent[GX_TE_VALID] && ent[GX_TE_STATE+:GX_STATE_W] == state &&
+            ent[GX_TE_SYM+:GX_SYM_W] == sym && key_ok) begin
+          add_target(raw, ent[GX_TE_TGT_A+:GX_TGT_W]);
+          add_target(raw, ent[GX_TE_TGT_B+:GX_TGT_W]);
+        end
+      end
+      if (!bkt[GX_TBUCKET_W-1]) return;
+      index = (index + 1) % GX_TBKT;
+    end
+    fault = 1'b1;
+  endfunction
+
+  function automatic void model_step(input int parent[$], input int sym, input int preds[$],
+                                     output int raw[$], output bit fault, output int probes);
+    raw = {};
+    fault = 1'b0;
+    probes = 0;
+    foreach (parent[n]) begin
+      int t = parent[n];
+      logic [GX_HDR_W-1:0] h = model_hdr(t);
+      if (h[GX_HDR_SELF]) raw.push_back(t);
+      add_target(raw, h[GX_HDR_DESC+:GX_TGT_W]);
+      add_target(raw, h[GX_HDR_WILD_A+:GX_TGT_W]);
+      add_target(raw, h[GX_HDR_WILD_B+:GX_TGT_W]);
+      if (h[GX_HDR_NAMED] && sym < GX_SYM_UNKNOWN) begin
+        probes++;
+        model_probe(t, sym, preds, raw, fault);
+      end
+      if (h[GX_HDR_PWILD] && preds.size() > 0) begin
+        probes++;
+        model_probe(t, GX_SYM_WILD, preds, raw, fault);
+      end
+    end
+  endfunction
+
+  // Documents of the current case
+  tag_event_t events[$];
+  int next_off;
+
+  function automatic void ev_start(input int sym, input bit empty, input int preds[$] = {});
+    tag_event_t e;
+    foreach (preds[p]) begin
+      e = '{kind: GX_TE_PRED, sym: 0, pred: preds[p], empty: 0, off: 0, status: 0, code: 0};
+      events.push_back(e);
+    end
+    next_off += 7;
+    e = '{
+        kind: GX_TE_START,
+        sym: sym,
+        pred: 0,
+        empty: empty,
+        off: next_off,
+        status: 0,
+        code: 0
+    };
+    events.push_back(e);
+  endfunction
+
+  function automatic void ev_end();
+    tag_event_t e = '{
+        kind: GX_TE_END,
+        sym: 0,
+        pred: 0,
+        empty: 0,
+        off: 0,
+        status: 0,
+        code: 0
+    };
+    next_off += 4;
+    events.push_back(e);
+  endfunction
+
+  function automatic void ev_doc_end();
+    tag_event_t e;
+    next_off += 1;
+    e = '{kind: GX_TE_DOC_END, sym: 0, pred: 0, empty: 0, off: next_off, status: 0, code: 0};
+    events.push_back(e);
+    next_off = 0;
+  endfunction
+
+  function automatic void ev_exc(input int status, input int code);
+    tag_event_t e;
+    next_off += 3;
+    e = '{
+        kind: GX_TE_EXC,
+        sym: 0,
+        pred: 0,
+        empty: 0,
+        off: next_off,
+        status: status,
+        code: code
+    };
+    events.push_back(e);
+  endfunction
+
+  // Expected results from the model
+  accept_event_t exp_ae[$];
+  step_t exp_steps[$];
+  int exp_after_fault[$];
+  int exp_starts;
+  int exp_table_faults;
+
+  function automatic void run_model();
+    int stack[$][$];
+    int used = 1;
+    int preds[$];
+    bit faulted = 0;
+    int accepts[$];
+    stack = {};
+    stack.push_back('{int'(gx_csr_start_state)});
+    foreach (events[n]) begin
+      tag_event_t e = events[n];
+      case (e.kind)
+        GX_TE_PRED: if (!faulted) preds.push_back(e.pred);
+        GX_TE_START: begin
+          exp_starts++;
+          if (!faulted) begin
+            int raw[$];
+            int next[$];
+            bit fault;
+            int probes;
+            int seen[int];
+            step_t st;
+            model_step(stack[stack.size()-1], e.sym, preds, raw, fault, probes);
+            foreach (raw[r]) begin
+              if (raw[r] < gx_csr_accept_count) accepts.push_back(raw[r]);
+              if (!seen.exists(raw[r])) begin
+                seen[raw[r]] = 1;
+                next.push_back(raw[r]);
+              end
+            end
+            st.parent = stack[stack.size()-1].size();
+            st.probes = probes;
+            st.set_size = e.empty ? 0 : next.size();
+            st.check_set = 1'b1;
+            st.doc = exp_after_fault.size();
+            if (fault) begin
+              exp_ae.push_back('{GX_AE_EXC, 0, e.off, GX_ST_OVERFLOW, GX_OVF_TABLE});
+              exp_table_faults++;
+              faulted = 1;
+              st.check_set = 1'b0;
+            end else if (!e.empty) begin
+              if (used + next.size() > GX_ACTIVE) begin
+                exp_ae.push_back('{GX_AE_EXC, 0, e.off, GX_ST_OVERFLOW, GX_OVF_ACTIVE});
+                faulted = 1;
+                st.check_set = 1'b0;
+              end else begin
+                stack.push_back(next);
+                used += next.size();
+              end
+            end
+            exp_steps.push_back(st);
+          end
+          preds = {};
+        end
+        GX_TE_END: begin
+          if (!faulted) begin
+            used -= stack[stack.size()-1].size();
+            void'(stack.pop_back());
+          end
+        end
+        GX_TE_EXC: begin
+          if (!faulted) exp_ae.push_back('{GX_AE_EXC, 0, e.off, e.status, e.code});
+          faulted = 1;
+        end
+        default: begin
+          if (!faulted) begin
+            accepts.sort();
+            foreach (accepts[a]) exp_ae.push_back('{GX_AE_ACCEPT, accepts[a], 0, 0, 0});
+          end
+          exp_ae.push_back('{GX_AE_DOC_END, 0, e.off, 0, 0});
+          exp_after_fault.push_back(faulted);
+          accepts = {};
+          preds = {};
+          faulted = 0;
+          used = 1;
+          stack = {};
+          stack.push_back('{int'(gx_csr_start_state)});
+        end
+      endcase
+    end
+  endfunction
+
+  // Monitors
+  accept_event_t got_ae[$];
+  int credits = 0;
+  int table_faults = 0;
+  int stall_cycles = 0;
+  int first_times[$];
+  int first_stalls[$];
+  int first_hops[$];
+  int hop_total = 0;
+  int waived = 0;
+  int cycle = 0;
+  int bound_fails = 0;
+  int worst_slack = 1 << 30;
+  step_t got_steps[$];
+  int back_doc = 0;
+  int span_first = 0;
+  int span_last = 0;
+  int first_cycle_seen = 0;
+  int step_doc = 0;
+  int stk_pre_reset_depth[$];
+  bit stk_reset_seen;
+
+  bit trace = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (trace) begin
+      if (gx_prd_te_valid && gx_nfa_te_ready)
+        $display(
+            "%0d te kind %0d sym %0d empty %0d",
+            cycle,
+            gx_prd_te_kind,
+            gx_prd_te_sym,
+            gx_prd_te_empty
+        );
+      if (u_nfa.gx_nfa_obs_first_q) $display("%0d first", cycle);
+      if (u_nfa.gx_nfa_obs_done_q)
+        $display(
+            "%0d done parent %0d set %0d", cycle, u_nfa.gx_nfa_obs_count_q, u_nfa.gx_nfa_obs_set_q
+        );
+      if (gx_nfa_op_valid && gx_stk_op_ready)
+        $display(
+            "%0d op begin %0d commit %0d pop %0d reset %0d mask %b",
+            cycle,
+            gx_nfa_op_begin,
+            gx_nfa_op_commit,
+            gx_nfa_op_pop,
+            gx_nfa_op_reset,
+            gx_nfa_op_mask
+        );
+      if (gx_nfa_ae_valid && gx_res_ae_ready)
+        $display("%0d ae kind %0d state %0d", cycle, gx_nfa_ae_kind, gx_nfa_ae_state);
+    end
+    if (gx_nfa_ae_valid && gx_res_ae_ready)
+      got_ae.push_back('{gx_nfa_ae_kind, gx_nfa_ae_state, gx_nfa_ae_off, gx_nfa_ae_status,
+                       gx_nfa_ae_code});
+    if (gx_nfa_credit_ret) credits <= credits + 1;
+    if (gx_nfa_table_fault) table_faults <= table_faults + 1;
+    if ((gx_nfa_ae_valid && !gx_res_ae_ready) || (gx_nfa_op_valid && !gx_stk_op_ready))
+      stall_cycles <= stall_cycles + 1;
+    hop_total <= hop_total + $countones(chain_reads);
+    if (rst_n && u_nfa.gx_nfa_obs_first_q) begin
+      if (first_times.size() == 0 && got_steps.size() == 0) first_cycle_seen = cycle;
+      first_times.push_back(cycle);
+      first_stalls.push_back(stall_cycles);
+      first_hops.push_back(hop_total);
+    end
+    if (rst_n && u_nfa.gx_nfa_obs_done_q) begin
+      int took;
+      int allowed;
+      step_t st;
+      if (first_times.size() == 0) begin
+        fail("step finished without a first issue");
+      end else begin
+        int hops;
+        took = cycle - first_times.pop_front();
+        allowed = u_nfa.gx_nfa_obs_count_q + BOUND + (stall_cycles - first_stalls.pop_front());
+        hops = hop_total - first_hops.pop_front();
+        // Chain walks are outside the bound, so a step in flight during one is not checked
+        if (hops != 0) begin
+          waived++;
+          allowed = took;
+        end
+        if (allowed - took < worst_slack) worst_slack = allowed - took;
+        if (took > allowed) begin
+          bound_fails++;
+          fail($sformatf(
+               "step took %0d cycles, bound %0d (parent %0d) at cycle %0d",
+               took,
+               allowed,
+               u_nfa.gx_nfa_obs_count_q,
+               cycle
+               ));
+        end
+      end
+      st.parent = u_nfa.gx_nfa_obs_count_q;
+      st.set_size = u_nfa.gx_nfa_obs_set_q;
+      st.probes = u_nfa.gx_nfa_obs_probes_q;
+      st.check_set = 1'b1;
+      if (got_steps.size() == 0) span_first = first_cycle_seen;
+      span_last = cycle;
+      step_doc = step_doc + ((u_nfa.gx_nfa_obs_doc_q - step_doc) & 15);
+      st.doc = step_doc;
+      got_steps.push_back(st);
+    end
+    if (gx_nfa_ae_valid && gx_res_ae_ready && gx_nfa_ae_kind == GX_AE_DOC_END)
+      back_doc <= back_doc + 1;
+    if (u_stk.gx_stk_v_s3 && u_stk.gx_stk_reset_s3) stk_pre_reset_depth.push_back(gx_stk_depth);
+    if (stk_reset_seen && gx_stk_depth != 0) fail("stack not at depth zero after a reset");
+    stk_reset_seen <= u_stk.gx_stk_v_s3 && u_stk.gx_stk_reset_s3;
+  end
+
+  // Latency from DOC_END in to DOC_END out
+  int doc_in_times[$];
+  int doc_lat_min = 1 << 30;
+  int doc_lat_max = 0;
+  always @(posedge clk) begin
+    if (gx_prd_te_valid && gx_nfa_te_ready && gx_prd_te_kind == GX_TE_DOC_END)
+      doc_in_times.push_back(cycle);
+    if (gx_nfa_ae_valid && gx_res_ae_ready && gx_nfa_ae_kind == GX_AE_DOC_END &&
+        doc_in_times.size() != 0) begin
+      int latency = cycle - doc_in_times.pop_front();
+      if (!ae_random && latency < doc_lat_min) doc_lat_min <= latency;
+      if (!ae_random && latency > doc_lat_max) doc_lat_max <= latency;
+    end
+  end
+
+  // Coverage of the dedup hazards
+  int inflight_hits = 0;
+  int table_hits = 0;
+  int wraps_in_doc = 0;
+  always @(posedge clk) begin
+    for (int b = 0; b < 2; b++) begin
+      if (u_stk.gx_stk_lk_s2[b]) begin
+        if ((u_stk.gx_stk_ins1_v_q[b] && u_stk.gx_stk_ins1_st_q[b] == u_stk.gx_stk_lks_s2[b] &&
+             u_stk.gx_stk_ins1_gen_q[b] == u_stk.gx_stk_gen_s2) ||
+            (u_stk.gx_stk_ins2_v_q[b] && u_stk.gx_stk_ins2_st_q[b] == u_stk.gx_stk_lks_s2[b] &&
+             u_stk.gx_stk_ins2_gen_q[b] == u_stk.gx_stk_gen_s2))
+          inflight_hits <= inflight_hits + 1;
+        else if (u_stk.gx_stk_dup_s2 != 0) table_hits <= table_hits + 1;
+      end
+    end
+    if (gx_nfa_op_valid && gx_stk_op_ready && gx_nfa_op_begin && (&u_stk.gx_stk_gen_q) &&
+        gx_stk_depth != 0)
+      wraps_in_doc <= wraps_in_doc + 1;
+  end
+
+  // Drive the tag events
+  int te_gap = 0;
+  task automatic drive_events();
+    int waited;
+    foreach (events[n]) begin
+      while (te_gap > 0 && ($urandom % 100) < te_gap) @(posedge clk);
+      gx_prd_te_valid <= 1'b1;
+      gx_prd_te_kind <= events[n].kind;
+      gx_prd_te_sym <= events[n].sym;
+      gx_prd_te_pred <= events[n].pred;
+      gx_prd_te_empty <= events[n].empty;
+      gx_prd_te_off <= events[n].off;
+      gx_prd_te_status <= events[n].status;
+      gx_prd_te_code <= events[n].code;
+      waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!gx_nfa_te_ready && waited < 1000000);
+      gx_prd_te_valid <= 1'b0;
+      if (!gx_nfa_te_ready) begin
+        fail("tag events not taken (hang)");
+        return;
+      end
+    end
+  endtask
+
+  int ae_stall = 0;
+  bit ae_random = 0;
+  always @(posedge clk) begin
+    if (ae_random) gx_res_ae_ready <= ($urandom % 100) >= ae_stall;
+    else gx_res_ae_ready <= 1'b1;
+  end
+
+  task automatic wait_idle();
+    int quiet = 0;
+    int waited = 0;
+    while (quiet < 8 && waited < 2000000) begin
+      @(posedge clk);
+      waited++;
+      if (gx_nfa_idle && gx_stk_idle && !gx_prd_te_valid) quiet++;
+      else quiet = 0;
+    end
+    if (quiet < 8) fail("block did not go idle (hang)");
+  endtask
+
+  // Compare one document's accept events as multisets
+  function automatic void check_results();
+    int e = 0;
+    int g = 0;
+    int doc = 0;
+    while (e < exp_ae.size()) begin
+      int exp_acc[$];
+      int got_acc[$];
+      accept_event_t exp_last;
+      accept_event_t got_exc;
+      bit got_has_exc = 0;
+      bit exp_has_exc = 0;
+      while (e < exp_ae.size() && exp_ae[e].kind != GX_AE_DOC_END) begin
+        if (exp_ae[e].kind == GX_AE_ACCEPT) exp_acc.push_back(exp_ae[e].state);
+        else begin
+          exp_has_exc = 1;
+          exp_last = exp_ae[e];
+        end
+        e++;
+      end
+      while (g < got_ae.size() && got_ae[g].kind != GX_AE_DOC_END) begin
+        if (got_ae[g].kind == GX_AE_ACCEPT) begin
+          if (got_has_exc) fail($sformatf("doc %0d: accept after EXC", doc));
+          got_acc.push_back(got_ae[g].state);
+        end else begin
+          if (got_has_exc) fail($sformatf("doc %0d: second EXC", doc));
+          got_has_exc = 1;
+          got_exc = got_ae[g];
+        end
+        g++;
+      end
+      if (g >= got_ae.size()) begin
+        fail($sformatf("doc %0d: no DOC_END", doc));
+        return;
+      end
+      if (got_ae[g].off != exp_ae[e].off) fail($sformatf("doc %0d: DOC_END offset", doc));
+      if (exp_has_exc) begin
+        if (!got_has_exc) fail($sformatf("doc %0d: EXC missing", doc));
+        else if (got_exc.off != exp_last.off || got_exc.status != exp_last.status ||
+                 got_exc.code != exp_last.code)
+          fail($sformatf(
+               "doc %0d: EXC %0d/%0d at %0d, expected %0d/%0d at %0d",
+               doc,
+               got_exc.status,
+               got_exc.code,
+               got_exc.off,
+               exp_last.status,
+               exp_last.code,
+               exp_last.off
+               ));
+      end else begin
+        if (got_has_exc) fail($sformatf("doc %0d: unexpected EXC", doc));
+        got_acc.sort();
+        if (got_acc != exp_acc)
+          fail($sformatf("doc %0d: %0d accepts, expected %0d", doc, got_acc.size(), exp_acc.size()
+               ));
+      end
+      e++;
+      g++;
+      doc++;
+    end
+    if (g != got_ae.size()) fail("accept events after the last DOC_END");
+  endfunction
+
+  // Compare the steps of each document in order; a failed document may finish extra steps
+  function automatic void check_steps(input int first_doc);
+    int g = 0;
+    for (int d = 0; d < exp_after_fault.size(); d++) begin
+      step_t mine  [$];
+      step_t theirs[$];
+      foreach (exp_steps[n]) if (exp_steps[n].doc == d) mine.push_back(exp_steps[n]);
+      while (g < got_steps.size() && got_steps[g].doc - first_doc == d) begin
+        theirs.push_back(got_steps[g]);
+        g++;
+      end
+      if (theirs.size() < mine.size() || (!exp_after_fault[d] && theirs.size() != mine.size()))
+        fail($sformatf("doc %0d: %0d steps finished, expected %0d", d, theirs.size(), mine.size()));
+      foreach (mine[n]) begin
+        if (n < theirs.size() && (theirs[n].parent != mine[n].parent ||
+            theirs[n].probes != mine[n].probes ||
+            (mine[n].check_set && theirs[n].set_size != mine[n].set_size)))
+          fail($sformatf(
+               "doc %0d step %0d: parent %0d set %0d probes %0d, expected %0d %0d %0d",
+               d,
+               n,
+               theirs[n].parent,
+               theirs[n].set_size,
+               theirs[n].probes,
+               mine[n].parent,
+               mine[n].set_size,
+               mine[n].probes
+               ));
+      end
+    end
+    if (g != got_steps.size()) fail("steps finished after the last document");
+  endfunction
+
+  int credits_before;
+  int faults_before;
+  int doc_before;
+
+  task automatic run_case(input string name, input int stall = 0);
+    int depth_fail = 0;
+    case_errors = 0;
+    $display("case %s: %0d events", name, events.size());
+    exp_ae = {};
+    exp_steps = {};
+    exp_after_fault = {};
+    exp_starts = 0;
+    exp_table_faults = 0;
+    run_model();
+    got_ae = {};
+    got_steps = {};
+    stk_pre_reset_depth = {};
+    credits_before = credits;
+    faults_before = table_faults;
+    doc_before = back_doc;
+    ae_stall = stall;
+    ae_random = stall != 0;
+    load_image();
+    drive_events();
+    wait_idle();
+    ae_random = 0;
+    check_results();
+    check_steps(doc_before);
+    if (credits - credits_before != exp_starts)
+      fail($sformatf("%0d credits returned, expected %0d", credits - credits_before, exp_starts));
+    if (table_faults - faults_before != exp_table_faults)
+      fail($sformatf(
+           "%0d table faults, expected %0d", table_faults - faults_before, exp_table_faults));
+    foreach (stk_pre_reset_depth[d])
+      if (d < exp_after_fault.size() && !exp_after_fault[d] && stk_pre_reset_depth[d] != 0)
+        depth_fail++;
+    if (depth_fail != 0)
+      fail($sformatf("%0d documents left the stack above depth zero", depth_fail));
+    if (gx_stk_depth != 0) fail("stack not at depth zero when idle");
+    if (got_steps.size() != 0)
+      $display("  %0d steps in %0d cycles", got_steps.size(), span_last - span_first + 1);
+    if (doc_lat_max != 0) $display("  DOC_END latency %0d to %0d cycles", doc_lat_min, doc_lat_max);
+    doc_lat_min = 1 << 30;
+    doc_lat_max = 0;
+    if (waived != 0)
+      $display("  bound not checked for %0d steps in flight during a chain walk", waived);
+    waived = 0;
+    if (case_errors == 0) begin
+      passed++;
+      $display("  pass (worst bound slack %0d cycles)", worst_slack);
+    end else begin
+      failed++;
+      $display("  %0d errors", case_errors);
+    end
+    worst_slack = 1 << 30;
+    events = {};
+  endtask
+
+  // Cases
+  localparam int S0 = 40;
+
+  task automatic case_child_wild();
+    new_image(S0, 8);
+    set_hdr(S0, 1, 0, 0, 0, 0, 0);
+    add_trans(S0, SYM_A, GX_PKEY_NONE, tgt(20, 0), 0);
+    set_hdr(20, 1, 0, 0, tgt(1, 0), tgt(2, 1), 0);
+    add_trans(20, SYM_B, GX_PKEY_NONE, tgt(0, 0), 0);
+    add_trans(20, SYM_C, GX_PKEY_NONE, tgt(3, 0), tgt(21, 0));
+    set_hdr(21, 1, 0, 0, tgt(4, 0), 0, 0);
+    add_trans(21, SYM_A, GX_PKEY_NONE, tgt(5, 0), 0);
+    ev_start(SYM_A, 0);
+    ev_start(SYM_B, 1);
+    ev_start(GX_SYM_UNKNOWN, 1);
+    ev_start(SYM_C, 0);
+    ev_start(SYM_A, 1);
+    ev_start(SYM_B, 0);
+    ev_end();
+    ev_end();
+    ev_end();
+    ev_doc_end();
+    ev_start(SYM_B, 1);
+    ev_doc_end();
+    ev_start(GX_SYM_UNKNOWN, 0);
+    ev_start(SYM_A, 1);
+    ev_end();
+    ev_doc_end();
+    for (int n = 0; n < 20; n++) begin
+      ev_start(SYM_A, 0);
+      repeat (1 + $urandom % 4) begin
+        ev_start(1 + $urandom % 3, $urandom % 2);
+        if (!events[events.size()-1].empty) begin
+          ev_start(1 + $urandom % 3, 1);
+          ev_end();
+        end
+      end
+      ev_end();
+      ev_doc_end();
+    end
+  endtask
+
+  // Descendant states for //a//a and //a//b
+  task automatic case_descendant(input int depth);
+    new_image(S0, 2);
+    set_hdr(S0, 1, 0, 0, 0, 0, tgt(11, 1));
+    add_trans(S0, SYM_A, GX_PKEY_NONE, tgt(12, 1), 0);
+    set_hdr(11, 1, 0, 1, 0, 0, 0);
+    add_trans(11, SYM_A, GX_PKEY_NONE, tgt(12, 1), 0);
+    set_hdr(12, 1, 0, 0, 0, 0, tgt(13, 1));
+    add_trans(12, SYM_A, GX_PKEY_NONE, tgt(0, 1), 0);
+    add_trans(12, SYM_B, GX_PKEY_NONE, tgt(1, 1), 0);
+    set_hdr(13, 1, 0, 1, 0, 0, 0);
+    add_trans(13, SYM_A, GX_PKEY_NONE, tgt(0, 1), 0);
+    add_trans(13, SYM_B, GX_PKEY_NONE, tgt(1, 1), 0);
+    for (int n = 0; n < depth; n++) begin
+      ev_start(SYM_A, 0);
+      if (n % 5 == 4) ev_start(SYM_B, 1);
+    end
+    ev_start(SYM_B, 0);
+    ev_start(SYM_A, 1);
+    ev_end();
+    repeat (depth) ev_end();
+    ev_doc_end();
+    for (int n = 0; n < depth; n++) ev_start(n % 3 == 1 ? SYM_B : SYM_A, 0);
+    repeat (depth) ev_end();
+    ev_doc_end();
+  endtask
+
+  // Copied transitions with two targets, and one marked state reached twice in a step
+  task automatic case_copies();
+    new_image(S0, 4);
+    set_hdr(S0, 1, 0, 0, 0, 0, 0);
+    add_trans(S0, SYM_A, GX_PKEY_NONE, tgt(30, 1), tgt(31, 1));
+    set_hdr(30, 1, 0, 1, 0, 0, 0);
+    set_hdr(31, 1, 0, 1, 0, 0, tgt(33, 1));
+    add_trans(30, SYM_A, GX_PKEY_NONE, tgt(31, 1), tgt(32, 0));
+    add_trans(31, SYM_A, GX_PKEY_NONE, tgt(30, 1), tgt(0, 1));
+    add_trans(31, SYM_B, GX_PKEY_NONE, tgt(1, 1), tgt(2, 0));
+    set_hdr(33, 1, 0, 1, 0, 0, 0);
+    add_trans(33, SYM_B, GX_PKEY_NONE, tgt(1, 1), tgt(3, 0));
+    for (int d = 0; d < 3; d++) begin
+      repeat (6 + d * 3) ev_start(SYM_A, 0);
+      ev_start(SYM_B, 1);
+      ev_start(SYM_B, 0);
+      ev_end();
+      repeat (6 + d * 3) ev_end();
+      ev_doc_end();
+    end
+  endtask
+
+  // Five or more marked targets from every parent, past the dedup rate
+  task automatic case_fanout();
+    new_image(S0, 4);
+    set_hdr(S0, 1, 0, 0, 0, 0, 0);
+    add_trans(S0, SYM_A, GX_PKEY_NONE, tgt(30, 1), tgt(31, 1));
+    set_hdr(30, 1, 0, 1, tgt(31, 1), tgt(31, 1), tgt(31, 1));
+    set_hdr(31, 1, 0, 1, tgt(30, 1), tgt(32, 1), tgt(33, 1));
+    add_trans(30, SYM_A, GX_PKEY_NONE, tgt(31, 1), tgt(31, 1));
+    add_trans(31, SYM_A, GX_PKEY_NONE, tgt(30, 1), tgt(0, 1));
+    add_trans(31, SYM_B, GX_PKEY_NONE, tgt(1, 1), tgt(2, 0));
+    set_hdr(32, 0, 0, 1, tgt(33, 1), 0, 0);
+    set_hdr(33, 0, 0, 1, tgt(32, 1), tgt(3, 1), 0);
+    for (int d = 0; d < 3; d++) begin
+      repeat (6 + d * 3) ev_start(SYM_A, 0);
+      ev_start(SYM_B, 1);
+      ev_start(SYM_B, 0);
+      ev_end();
+      repeat (6 + d * 3) ev_end();
+      ev_doc_end();
+    end
+  endtask
+
+  // Predicated keys on names and on the wildcard
+  task automatic case_predicates();
+    int p32[$];
+    new_image(S0, 8);
+    set_hdr(S0, 1, 1, 0, 0, 0, 0);
+    add_trans(S0, SYM_A, GX_PKEY_NONE, tgt(0, 0), 0);
+    add_trans(S0, SYM_A, 5, tgt(1, 0), 0);
+    add_trans(S0, SYM_A, 9, tgt(2, 0), tgt(50, 0));
+    add_trans(S0, GX_SYM_WILD, 7, tgt(3, 0), 0);
+    add_trans(S0, GX_SYM_WILD, GX_PREDS - 1, tgt(4, 0), 0);
+    set_hdr(50, 0, 1, 0, 0, 0, 0);
+    add_trans(50, GX_SYM_WILD, 5, tgt(5, 0), 0);
+    for (int p = 0; p < 32; p++) p32.push_back(p == 31 ? GX_PREDS - 1 : 100 + p);
+    p32[17] = 5;
+    p32[3]  = 9;
+    p32[30] = 7;
+    ev_start(SYM_A, 1);
+    ev_doc_end();
+    ev_start(SYM_A, 1, '{5});
+    ev_doc_end();
+    ev_start(SYM_B, 1, '{7});
+    ev_doc_end();
+    ev_start(SYM_A, 1, '{9, 7});
+    ev_doc_end();
+    ev_start(SYM_A, 0, '{9, 200});
+    ev_start(SYM_C, 1, '{5});
+    ev_start(SYM_C, 1, '{6});
+    ev_end();
+    ev_doc_end();
+    ev_start(SYM_A, 1, p32);
+    ev_doc_end();
+    ev_start(GX_SYM_UNKNOWN, 0, p32);
+    ev_end();
+    ev_doc_end();
+  endtask
+
+  // Chains of several buckets, and a looped chain
+  task automatic case_chains();
+    int h;
+    new_image(S0, 8);
+    set_hdr(S0, 1, 1, 0, 0, 0, 0);
+    h = bucket_of(S0, SYM_A);
+    add_trans(S0, SYM_A, GX_PKEY_NONE, tgt(0, 0), 0);
+    add_trans(S0, SYM_A, 3, tgt(1, 0), 0);
+    bkt_img[S0&1][h][GX_TBUCKET_W-1] = 1'b1;
+    fill_chain(S0 & 1, (h + 1) % GX_TBKT, 3, 1);
+    add_trans(S0, SYM_A, 4, tgt(2, 0), tgt(60, 0));
+    set_hdr(60, 1, 0, 0, 0, 0, 0);
+    h = bucket_of(60, SYM_B);
+    fill_chain(0, h, GX_CHAIN_LIMIT - 1, 1);
+    add_trans(60, SYM_B, GX_PKEY_NONE, tgt(3, 0), 0);
+    h = bucket_of(60, SYM_C);
+    if (!bkt_img[0].exists(h)) begin
+      fill_chain(0, h, GX_CHAIN_LIMIT + 8, 1);
+    end
+    ev_start(SYM_A, 1, '{3});
+    ev_doc_end();
+    ev_start(SYM_A, 0, '{3, 4});
+    ev_start(SYM_B, 1);
+    ev_end();
+    ev_doc_end();
+    ev_start(SYM_A, 0, '{4});
+    ev_start(SYM_C, 0);
+    ev_start(SYM_B, 1);
+    ev_start(SYM_B, 0);
+    ev_end();
+    ev_end();
+    ev_end();
+    ev_doc_end();
+    ev_start(SYM_A, 0, '{4});
+    ev_start(SYM_B, 0);
+    ev_end();
+    ev_end();
+    ev_doc_end();
+  endtask
+
+  // Every overflow bit of one bank set
+  task automatic case_looped_bank();
+    new_image(S0, 8);
+    set_hdr(S0, 1, 0, 0, 0, 0, 0);
+    fill_chain(S0 & 1, 0, GX_TBKT, 1);
+    ev_start(SYM_A, 0);
+    ev_start(SYM_B, 1);
+    ev_end();
+    ev_doc_end();
+    ev_start(SYM_B, 1);
+    ev_doc_end();
+  endtask
+
+  // Upstream exceptions and empty documents
+  task automatic case_exceptions();
+    new_image(S0, 8);
+    set_hdr(S0, 1, 0, 0, 0, 0, tgt(11, 1));
+    set_hdr(11, 1, 0, 1, tgt(2, 0), 0, 0);
+    add_trans(11, SYM_A, GX_PKEY_NONE, tgt(0, 0), 0);
+    add_trans(S0, SYM_A, GX_PKEY_NONE, tgt(1, 0), 0);
+    ev_start(SYM_A, 0);
+    ev_start(SYM_A, 0);
+    ev_start(SYM_B, 1);
+    ev_exc(GX_ST_MALFORMED, GX_MAL_MISMATCH);
+    ev_doc_end();
+    ev_exc(GX_ST_MALFORMED, GX_MAL_EOF);
+    ev_doc_end();
+    ev_doc_end();
+    ev_start(SYM_A, 0);
+    ev_start(SYM_A, 0);
+    ev_end();
+    ev_end();
+    ev_doc_end();
+    ev_start(SYM_A, 0);
+    ev_exc(GX_ST_OVERFLOW, GX_OVF_DEPTH);
+    ev_doc_end();
+    ev_start(SYM_A, 1);
+    ev_doc_end();
+  endtask
+
+  // Sets that fill the active-state entries exactly, and one entry more
+  task automatic case_active();
+    int k_self = 0;
+    int r_leaf = 0;
+    int levels = 0;
+    for (int k = 4; k <= 96 && levels == 0; k++) begin
+      for (int r = 0; r <= k && levels == 0; r++) begin
+        int used = 1;
+        for (int n = 1; n < GX_DEPTH && used < GX_ACTIVE; n++) begin
+          used += (n < k ? n : k) + (n - 1 < r ? n - 1 : r);
+          if (used == GX_ACTIVE) begin
+            k_self = k;
+            r_leaf = r;
+            levels = n;
+          end
+        end
+      end
+    end
+    $display("  %0d self-loop states, %0d leaves, %0d levels", k_self, r_leaf, levels);
+    new_image(S0, 2);
+    set_hdr(S0, 1, 0, 0, 0, 0, tgt(1000, 1));
+    add_trans(S0, SYM_B, GX_PKEY_NONE, tgt(1, 0), 0);
+    for (int j = 0; j < k_self; j++)
+      set_hdr(1000 + j, 0, 0, 1, j < r_leaf ? tgt(1200 + j, 0) : 0, 0, j + 1 < k_self ? tgt(
+              1000 + j + 1, 1) : 0);
+    for (int pass = 0; pass < 2; pass++) begin
+      ev_start(pass == 0 ? SYM_A : SYM_B, 0);
+      repeat (levels - 1) ev_start(SYM_C, 0);
+      ev_start(SYM_C, 1);
+      repeat (levels) ev_end();
+      ev_doc_end();
+    end
+  endtask
+
+  // Wide sibling runs at one depth
+  task automatic case_siblings();
+    new_image(S0, 4);
+    set_hdr(S0, 1, 0, 0, 0, 0, tgt(11, 1));
+    add_trans(S0, SYM_A, GX_PKEY_NONE, tgt(12, 0), 0);
+    set_hdr(11, 1, 1, 1, 0, 0, 0);
+    add_trans(11, SYM_B, GX_PKEY_NONE, tgt(0, 1), 0);
+    add_trans(11, GX_SYM_WILD, 3, tgt(1, 1), 0);
+    set_hdr(12, 1, 0, 0, tgt(2, 0), 0, tgt(11, 1));
+    add_trans(12, SYM_B, GX_PKEY_NONE, tgt(0, 1), tgt(3, 0));
+    for (int d = 0; d < 4; d++) begin
+      ev_start(SYM_A, 0);
+      repeat (30) begin
+        int preds[$];
+        if ($urandom % 3 == 0) preds.push_back(3);
+        ev_start(SYM_B, $urandom % 2, preds);
+        if (!events[events.size()-1].empty) ev_end();
+      end
+      ev_end();
+      ev_doc_end();
+    end
+  endtask
+
+  // Back-to-back siblings for the step rate
+  task automatic case_sibling_rate();
+    new_image(S0, 4);
+    set_hdr(S0, 1, 0, 0, 0, 0, 0);
+    add_trans(S0, SYM_A, GX_PKEY_NONE, tgt(12, 0), tgt(13, 0));
+    set_hdr(12, 1, 0, 0, tgt(2, 0), 0, 0);
+    set_hdr(13, 1, 0, 0, 0, 0, 0);
+    add_trans(12, SYM_B, GX_PKEY_NONE, tgt(0, 0), 0);
+    add_trans(13, SYM_B, GX_PKEY_NONE, tgt(1, 0), 0);
+    ev_start(SYM_A, 0);
+    repeat (64) ev_start(SYM_B, 1);
+    repeat (32) begin
+      ev_start(SYM_B, 0);
+      ev_end();
+    end
+    ev_end();
+    ev_doc_end();
+  endtask
+
+  task automatic table_readback();
+    logic [GX_TBL_DATA_W-1:0] data;
+    logic [GX_TBL_DATA_W-1:0] back;
+    int waited = 0;
+    case_errors = 0;
+    $display("case table readback");
+    data = {
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom
+    };
+    tbl_write(GX_TBL_NFA_HDR1, 5, data);
+    tbl_access(1'b0, GX_TBL_NFA_HDR1, 5, '0, back);
+    if (back != GX_TBL_DATA_W'(data[GX_HDR_W-1:0])) fail("header read-back");
+    tbl_write(GX_TBL_NFA_TRANS0, 7, data);
+    tbl_access(1'b0, GX_TBL_NFA_TRANS0, 7, '0, back);
+    if (back != GX_TBL_DATA_W'(data[GX_TBUCKET_W-1:0])) fail("transition read-back");
+    tbl_write(GX_TBL_NFA_HDR1, 5, '0);
+    tbl_write(GX_TBL_NFA_TRANS0, 7, '0);
+    @(posedge clk);
+    gx_csr_tbl_req <= 1'b1;
+    gx_csr_tbl_we  <= 1'b0;
+    gx_csr_tbl_sel <= GX_TBL_ACCEPT_MAP;
+    repeat (10) begin
+      @(posedge clk);
+      if (gx_nfa_tbl_ack || gx_nfa_tbl_rdata != '0) waited++;
+    end
+    gx_csr_tbl_req <= 1'b0;
+    if (waited != 0) fail("answered a select it does not own");
+    if (case_errors == 0) passed++;
+    else failed++;
+  endtask
+
+  initial begin
+    trace = $test$plusargs("trace");
+    $display("gx_nfa unit test, %0d lanes, generation width %0d", GX_LANES, GEN_W);
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    while (!gx_stk_ready) @(posedge clk);
+    $display("stack ready after %0d cycles", cycle);
+
+    // Clear both banks of both tables
+    for (int a = 0; a < GX_STATES / 2; a++) begin
+      tbl_write(GX_TBL_NFA_HDR0, a, '0);
+      tbl_write(GX_TBL_NFA_HDR1, a, '0);
+    end
+    for (int a = 0; a < GX_TBKT; a++) begin
+      tbl_write(GX_TBL_NFA_TRANS0, a, '0);
+      tbl_write(GX_TBL_NFA_TRANS1, a, '0);
+    end
+    $display("tables cleared at cycle %0d", cycle);
+
+    table_readback();
+    case_child_wild();
+    run_case("child and wildcard steps");
+    case_child_wild();
+    run_case("child and wildcard steps, accept backpressure", 60);
+    case_descendant(24);
+    run_case("descendant self-loops");
+    case_copies();
+    run_case("copied transitions and repeated marked states");
+    case_fanout();
+    run_case("heavy marked fan-out (known to exceed the bound)");
+    case_predicates();
+    run_case("predicated keys");
+    case_chains();
+    run_case("bucket chains and the chain limit");
+    case_looped_bank();
+    run_case("looped chain");
+    case_exceptions();
+    run_case("exceptions and empty documents", 30);
+    case_siblings();
+    te_gap = 30;
+    run_case("siblings with input gaps", 20);
+    te_gap = 0;
+    case_active();
+    run_case("active-state capacity");
+    case_sibling_rate();
+    run_case("sibling step rate");
+
+    $display(
+        "case dedup coverage: %0d in-flight hits, %0d table hits, %0d generation wraps inside a document",
+        inflight_hits, table_hits, wraps_in_doc);
+    if (inflight_hits == 0 || table_hits == 0 || (GEN_W < 16 && wraps_in_doc == 0)) begin
+      $display("  FAIL a dedup hazard was not reached");
+      failed++;
+    end else begin
+      passed++;
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("gx_nfa unit test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,540 @@
+// NFA probe lane
+module gx_nfa_lane #(
+    parameter BANKS = 1
+) (
+    clk,
+    rst_n,
+    gx_nfa_in_valid,
+    gx_nfa_in_ready,
+    gx_nfa_in_state,
+    gx_nfa_in_step,
+    gx_nfa_ctx_sym,
+    gx_nfa_ctx_preds,
+    gx_nfa_ctx_pvalid,
+    gx_nfa_hd_valid,
+    gx_nfa_hd_single,
+    gx_nfa_hd_group0,
+    gx_nfa_hd_group1,
+    gx_nfa_hd_acc0,
+    gx_nfa_hd_acc1,
+    gx_nfa_accept_count,
+    gx_nfa_take_valid,
+    gx_nfa_take_step,
+    gx_nfa_take_mask,
+    gx_nfa_pend_zero,
+    gx_nfa_fault,
+    gx_nfa_fault_clear,
+    gx_nfa_probe,
+    gx_nfa_probe_step,
+    gx_nfa_lt_req,
+    gx_nfa_lt_we,
+    gx_nfa_lt_trans,
+    gx_nfa_lt_bank,
+    gx_nfa_lt_addr,
+    gx_nfa_lt_wdata,
+    gx_nfa_lt_rdata
+);
+
+  // Take the shared definitions, most of which this unit does not use
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gx_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SLOTS = 12;
+  localparam GROUP_W = SLOTS * GX_TGT_W;
+  localparam PQ_DEPTH = 8;
+  localparam OF_LIMIT = 5;
+  localparam OF_DEPTH = 8;
+  localparam CHAINS = 4;
+  localparam NPRED = 32;
+  localparam HOP_W = 6;
+  localparam PEND_W = 5;
+  localparam HA_W = GX_STATE_W - 1;
+  localparam PQ_W = 1 + GX_STATE_W + 4 * GX_TGT_W + 2 + 2 * GX_TBKT_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire gx_nfa_in_valid;
+  output wire gx_nfa_in_ready;
+  input wire [GX_STATE_W-1:0] gx_nfa_in_state;
+  input wire gx_nfa_in_step;
+  input wire [2*GX_SYM_W-1:0] gx_nfa_ctx_sym;
+  input wire [2*NPRED*GX_PRED_W-1:0] gx_nfa_ctx_preds;
+  input wire [2*NPRED-1:0] gx_nfa_ctx_pvalid;
+  output wire [1:0] gx_nfa_hd_valid;
+  output wire [1:0] gx_nfa_hd_single;
+  output wire [GROUP_W-1:0] gx_nfa_hd_group0;
+  output wire [GROUP_W-1:0] gx_nfa_hd_group1;
+  output wire [SLOTS-1:0] gx_nfa_hd_acc0;
+  output wire [SLOTS-1:0] gx_nfa_hd_acc1;
+  input wire [GX_STATE_W:0] gx_nfa_accept_count;
+  input wire gx_nfa_take_valid;
+  input wire gx_nfa_take_step;
+  input wire [SLOTS-1:0] gx_nfa_take_mask;
+  output wire [1:0] gx_nfa_pend_zero;
+  output wire [1:0] gx_nfa_fault;
+  input wire [1:0] gx_nfa_fault_clear;
+  output wire gx_nfa_probe;
+  output wire gx_nfa_probe_step;
+  input wire gx_nfa_lt_req;
+  input wire gx_nfa_lt_we;
+  input wire gx_nfa_lt_trans;
+  input wire gx_nfa_lt_bank;
+  // Only the low bits address a bank
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [GX_TBL_ADDR_W-1:0] gx_nfa_lt_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [GX_TBUCKET_W-1:0] gx_nfa_lt_wdata;
+  output wire [GX_TBUCKET_W-1:0] gx_nfa_lt_rdata;
+
+  integer i;
+  integer k;
+  genvar gb;
+
+  // Header read
+  reg gx_nfa_h1_v, gx_nfa_h2_v, gx_nfa_c_v;
+  reg [GX_STATE_W-1:0] gx_nfa_h1_state, gx_nfa_h2_state, gx_nfa_c_state;
+  reg gx_nfa_h1_step, gx_nfa_h2_step, gx_nfa_c_step;
+  reg  [3:0] gx_nfa_pq_count_q;
+  wire [4:0] gx_nfa_pq_used = {1'b0, gx_nfa_pq_count_q} + gx_nfa_h1_v + gx_nfa_h2_v + gx_nfa_c_v;
+  assign gx_nfa_in_ready = gx_nfa_pq_used < PQ_DEPTH;
+  wire gx_nfa_in_fire = gx_nfa_in_valid && gx_nfa_in_ready;
+
+  wire [GX_HDR_W-1:0] gx_nfa_hdr_rdata[0:BANKS-1];
+  wire [GX_TBUCKET_W-1:0] gx_nfa_bkt_rdata[0:BANKS-1];
+  wire [GX_HDR_W-1:0] gx_nfa_hdr;
+  wire [GX_TBUCKET_W-1:0] gx_nfa_bucket;
+  wire gx_nfa_bkt_re;
+  wire [GX_TBKT_W-1:0] gx_nfa_bkt_addr;
+  wire gx_nfa_bkt_bank;
+  wire gx_nfa_in_bank = (BANKS == 2) ? gx_nfa_in_state[0] : 1'b0;
+
+  generate
+    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
+      wire gx_nfa_lt_here = gx_nfa_lt_req && (BANKS == 1 || gx_nfa_lt_bank == gb[0]);
+      gx_ram_1rw #(
+          .DEPTH(GX_STATES / 2),
+          .WIDTH(GX_HDR_W),
+          .AW   (HA_W)
+      ) u_hdr (
+          .clk(clk),
+          .req((gx_nfa_lt_here && !gx_nfa_lt_trans) || (gx_nfa_in_fire && gx_nfa_in_bank == gb[0])),
+          .we(gx_nfa_lt_req && gx_nfa_lt_we),
+          .addr(gx_nfa_lt_req ? gx_nfa_lt_addr[HA_W-1:0] : gx_nfa_in_state[GX_STATE_W-1:1]),
+          .wdata(gx_nfa_lt_wdata[GX_HDR_W-1:0]),
+          .rdata(gx_nfa_hdr_rdata[gb])
+      );
+      gx_ram_1rw #(
+          .DEPTH(GX_TBKT),
+          .WIDTH(GX_TBUCKET_W),
+          .AW   (GX_TBKT_W)
+      ) u_trans (
+          .clk(clk),
+          .req((gx_nfa_lt_here && gx_nfa_lt_trans) || (gx_nfa_bkt_re && gx_nfa_bkt_bank == gb[0])),
+          .we(gx_nfa_lt_req && gx_nfa_lt_we),
+          .addr(gx_nfa_lt_req ? gx_nfa_lt_addr[GX_TBKT_W-1:0] : gx_nfa_bkt_addr),
+          .wdata(gx_nfa_lt_wdata),
+          .rdata(gx_nfa_bkt_rdata[gb])
+      );
+    end
+  endgenerate
+
+  // Table read data select
+  reg gx_nfa_lt_trans_s1, gx_nfa_lt_trans_s2;
+  always @(posedge clk) begin
+    gx_nfa_lt_trans_s1 <= gx_nfa_lt_trans;
+    gx_nfa_lt_trans_s2 <= gx_nfa_lt_trans_s1;
+  end
+
+  // Select the bank of a table read
+  wire [GX_HDR_W-1:0] gx_nfa_lt_hdr;
+  wire [GX_TBUCKET_W-1:0] gx_nfa_lt_bkt;
+  generate
+    if (BANKS == 2) begin : g_lt2
+      reg gx_nfa_lt_bank_s1, gx_nfa_lt_bank_s2;
+      always @(posedge clk) begin
+        gx_nfa_lt_bank_s1 <= gx_nfa_lt_bank;
+        gx_nfa_lt_bank_s2 <= gx_nfa_lt_bank_s1;
+      end
+      assign gx_nfa_lt_hdr = gx_nfa_lt_bank_s2 ? gx_nfa_hdr_rdata[1] : gx_nfa_hdr_rdata[0];
+      assign gx_nfa_lt_bkt = gx_nfa_lt_bank_s2 ? gx_nfa_bkt_rdata[1] : gx_nfa_bkt_rdata[0];
+    end else begin : g_lt1
+      assign gx_nfa_lt_hdr = gx_nfa_hdr_rdata[0];
+      assign gx_nfa_lt_bkt = gx_nfa_bkt_rdata[0];
+    end
+  endgenerate
+  assign gx_nfa_lt_rdata = gx_nfa_lt_trans_s2 ? gx_nfa_lt_bkt :
+      {{(GX_TBUCKET_W - GX_HDR_W) {1'b0}}, gx_nfa_lt_hdr};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_nfa_h1_v <= 1'b0;
+      gx_nfa_h2_v <= 1'b0;
+      gx_nfa_c_v  <= 1'b0;
+    end else begin
+      gx_nfa_h1_v <= gx_nfa_in_fire;
+      gx_nfa_h2_v <= gx_nfa_h1_v;
+      gx_nfa_c_v  <= gx_nfa_h2_v;
+    end
+  end
+
+  // Decode the header
+  wire [GX_SYM_W-1:0] gx_nfa_h2_sym = gx_nfa_ctx_sym[gx_nfa_h2_step*GX_SYM_W+:GX_SYM_W];
+  wire gx_nfa_h2_pany = |gx_nfa_ctx_pvalid[gx_nfa_h2_step*NPRED+:NPRED];
+  reg [4*GX_TGT_W-1:0] gx_nfa_c_direct;
+  reg gx_nfa_c_pn, gx_nfa_c_pw;
+  always @(posedge clk) begin
+    gx_nfa_h1_state <= gx_nfa_in_state;
+    gx_nfa_h1_step <= gx_nfa_in_step;
+    gx_nfa_h2_state <= gx_nfa_h1_state;
+    gx_nfa_h2_step <= gx_nfa_h1_step;
+    gx_nfa_c_state <= gx_nfa_h2_state;
+    gx_nfa_c_step <= gx_nfa_h2_step;
+    gx_nfa_c_direct <= {
+      gx_nfa_hdr[GX_HDR_DESC+:GX_TGT_W],
+      gx_nfa_hdr[GX_HDR_WILD_B+:GX_TGT_W],
+      gx_nfa_hdr[GX_HDR_WILD_A+:GX_TGT_W],
+      gx_nfa_h2_state,
+      1'b1,
+      gx_nfa_hdr[GX_HDR_SELF]
+    };
+    gx_nfa_c_pn <= gx_nfa_hdr[GX_HDR_NAMED] && gx_nfa_h2_sym < GX_SYM_UNKNOWN;
+    gx_nfa_c_pw <= gx_nfa_hdr[GX_HDR_PWILD] && gx_nfa_h2_pany;
+  end
+
+  // Hash both probe keys
+  function [GX_TBKT_W-1:0] gx_nfa_bucket_of;
+    input [15:0] state;
+    input [15:0] symbol;
+    reg [31:0] crc;
+    reg [31:0] data;
+    integer n;
+    begin
+      crc  = 32'hFFFF_FFFF;
+      data = {symbol, state};
+      for (n = 0; n < 32; n = n + 1) begin
+        crc = (crc[0] ^ data[n]) ? ((crc >> 1) ^ 32'h82F6_3B78) : (crc >> 1);
+      end
+      crc = ~crc;
+      gx_nfa_bucket_of = crc[GX_TBKT_W-1:0];
+    end
+  endfunction
+
+  wire [GX_SYM_W-1:0] gx_nfa_c_sym = gx_nfa_ctx_sym[gx_nfa_c_step*GX_SYM_W+:GX_SYM_W];
+  wire [15:0] gx_nfa_c_s16 = {{(16 - GX_STATE_W) {1'b0}}, gx_nfa_c_state};
+  wire [GX_TBKT_W-1:0] gx_nfa_c_bkt_n = gx_nfa_bucket_of(
+      gx_nfa_c_s16, {{(16 - GX_SYM_W) {1'b0}}, gx_nfa_c_sym}
+  );
+  wire [GX_TBKT_W-1:0] gx_nfa_c_bkt_w = gx_nfa_bucket_of(gx_nfa_c_s16, GX_SYM_WILD);
+
+  // Probe queue
+  reg [PQ_W-1:0] gx_nfa_pq_q[0:PQ_DEPTH-1];
+  reg [2:0] gx_nfa_pq_rd_q, gx_nfa_pq_wr_q;
+  reg gx_nfa_pq_sub_q;
+  wire gx_nfa_pq_pop;
+  wire [PQ_W-1:0] gx_nfa_pq_head = gx_nfa_pq_q[gx_nfa_pq_rd_q];
+  wire gx_nfa_pq_step = gx_nfa_pq_head[0];
+  wire [GX_STATE_W-1:0] gx_nfa_pq_state = gx_nfa_pq_head[1+:GX_STATE_W];
+  wire [4*GX_TGT_W-1:0] gx_nfa_pq_direct = gx_nfa_pq_head[1+GX_STATE_W+:4*GX_TGT_W];
+  wire gx_nfa_pq_pn = gx_nfa_pq_head[1+GX_STATE_W+4*GX_TGT_W];
+  wire gx_nfa_pq_pw = gx_nfa_pq_head[2+GX_STATE_W+4*GX_TGT_W];
+  wire [GX_TBKT_W-1:0] gx_nfa_pq_bkt_n = gx_nfa_pq_head[3+GX_STATE_W+4*GX_TGT_W+:GX_TBKT_W];
+  wire [GX_TBKT_W-1:0] gx_nfa_pq_bkt_w =
+      gx_nfa_pq_head[3+GX_STATE_W+4*GX_TGT_W+GX_TBKT_W+:GX_TBKT_W];
+
+  always @(posedge clk) begin
+    if (gx_nfa_c_v)
+      gx_nfa_pq_q[gx_nfa_pq_wr_q] <= {
+        gx_nfa_c_bkt_w,
+        gx_nfa_c_bkt_n,
+        gx_nfa_c_pw,
+        gx_nfa_c_pn,
+        gx_nfa_c_direct,
+        gx_nfa_c_state,
+        gx_nfa_c_step
+      };
+  end
+
+  // Probe pipeline registers
+  reg gx_nfa_r1_v, gx_nfa_r2_v;
+  reg gx_nfa_r1_step, gx_nfa_r2_step;
+  reg gx_nfa_r1_probe, gx_nfa_r2_probe;
+  reg gx_nfa_r1_wild, gx_nfa_r2_wild;
+  reg [GX_STATE_W-1:0] gx_nfa_r1_state, gx_nfa_r2_state;
+  reg [GX_TBKT_W-1:0] gx_nfa_r1_bkt, gx_nfa_r2_bkt;
+  reg [HOP_W-1:0] gx_nfa_r1_hop, gx_nfa_r2_hop;
+  reg [4*GX_TGT_W-1:0] gx_nfa_r1_direct, gx_nfa_r2_direct;
+
+  // Select the bank of each datapath read
+  generate
+    if (BANKS == 2) begin : g_sel2
+      assign gx_nfa_hdr = gx_nfa_h2_state[0] ? gx_nfa_hdr_rdata[1] : gx_nfa_hdr_rdata[0];
+      assign gx_nfa_bucket = gx_nfa_r2_state[0] ? gx_nfa_bkt_rdata[1] : gx_nfa_bkt_rdata[0];
+    end else begin : g_sel1
+      assign gx_nfa_hdr = gx_nfa_hdr_rdata[0];
+      assign gx_nfa_bucket = gx_nfa_bkt_rdata[0];
+    end
+  endgenerate
+
+  // Chain continuations
+  reg [CHAINS-1:0] gx_nfa_cs_v_q;
+  reg [CHAINS-1:0] gx_nfa_cs_step_q;
+  reg [CHAINS-1:0] gx_nfa_cs_wild_q;
+  reg [GX_STATE_W-1:0] gx_nfa_cs_state_q[0:CHAINS-1];
+  reg [GX_TBKT_W-1:0] gx_nfa_cs_bkt_q[0:CHAINS-1];
+  reg [HOP_W-1:0] gx_nfa_cs_hop_q[0:CHAINS-1];
+
+  // Output FIFOs, one per step parity
+  reg [GROUP_W-1:0] gx_nfa_of_q[0:1][0:OF_DEPTH-1];
+  reg [SLOTS-1:0] gx_nfa_of_acc_q[0:1][0:OF_DEPTH-1];
+  reg [3:0] gx_nfa_of_count_q[0:1];
+  reg [2:0] gx_nfa_of_rd_q[0:1];
+  reg [2:0] gx_nfa_of_wr_q[0:1];
+  reg [SLOTS-1:0] gx_nfa_of_taken_q[0:1];
+
+  // Count groups headed for each parity
+  reg [3:0] gx_nfa_infl[0:1];
+  reg [2:0] gx_nfa_cs_busy;
+  reg [1:0] gx_nfa_credit;
+  always @* begin
+    gx_nfa_cs_busy = 3'd0;
+    for (k = 0; k < 2; k = k + 1) begin
+      gx_nfa_infl[k] = gx_nfa_of_count_q[k];
+      if (gx_nfa_r1_v && gx_nfa_r1_step == k[0]) gx_nfa_infl[k] = gx_nfa_infl[k] + 1'b1;
+      if (gx_nfa_r2_v && gx_nfa_r2_step == k[0]) gx_nfa_infl[k] = gx_nfa_infl[k] + 1'b1;
+      for (i = 0; i < CHAINS; i = i + 1)
+      if (gx_nfa_cs_v_q[i] && gx_nfa_cs_step_q[i] == k[0]) gx_nfa_infl[k] = gx_nfa_infl[k] + 1'b1;
+      gx_nfa_credit[k] = gx_nfa_infl[k] < OF_LIMIT;
+    end
+    for (i = 0; i < CHAINS; i = i + 1) if (gx_nfa_cs_v_q[i]) gx_nfa_cs_busy = gx_nfa_cs_busy + 1'b1;
+    if (gx_nfa_r1_v && gx_nfa_r1_probe) gx_nfa_cs_busy = gx_nfa_cs_busy + 1'b1;
+    if (gx_nfa_r2_v && gx_nfa_r2_probe) gx_nfa_cs_busy = gx_nfa_cs_busy + 1'b1;
+  end
+
+  // Pick a continuation first, then the queue head
+  reg gx_nfa_cs_pick_v;
+  reg [1:0] gx_nfa_cs_pick;
+  always @* begin
+    gx_nfa_cs_pick_v = 1'b0;
+    gx_nfa_cs_pick   = 2'd0;
+    for (i = CHAINS - 1; i >= 0; i = i - 1) begin
+      if (gx_nfa_cs_v_q[i] && gx_nfa_credit[gx_nfa_cs_step_q[i]]) begin
+        gx_nfa_cs_pick_v = 1'b1;
+        gx_nfa_cs_pick   = i[1:0];
+      end
+    end
+  end
+
+  wire gx_nfa_pq_nonempty = gx_nfa_pq_count_q != 4'd0;
+  wire gx_nfa_head_probe = gx_nfa_pq_sub_q || gx_nfa_pq_pn || gx_nfa_pq_pw;
+  wire gx_nfa_head_go = !gx_nfa_cs_pick_v && gx_nfa_pq_nonempty &&
+      gx_nfa_credit[gx_nfa_pq_step] && (!gx_nfa_head_probe || gx_nfa_cs_busy < CHAINS);
+  wire gx_nfa_head_split = gx_nfa_head_go && !gx_nfa_pq_sub_q && gx_nfa_pq_pn && gx_nfa_pq_pw;
+  assign gx_nfa_pq_pop = gx_nfa_head_go && !gx_nfa_head_split;
+
+  // Issue slot
+  wire gx_nfa_p_v = gx_nfa_cs_pick_v || gx_nfa_head_go;
+  wire gx_nfa_p_step = gx_nfa_cs_pick_v ? gx_nfa_cs_step_q[gx_nfa_cs_pick] : gx_nfa_pq_step;
+  wire gx_nfa_p_probe = gx_nfa_cs_pick_v || gx_nfa_head_probe;
+  wire gx_nfa_p_wild = gx_nfa_cs_pick_v ? gx_nfa_cs_wild_q[gx_nfa_cs_pick] :
+      (gx_nfa_pq_sub_q || !gx_nfa_pq_pn);
+  wire [GX_STATE_W-1:0] gx_nfa_p_state =
+      gx_nfa_cs_pick_v ? gx_nfa_cs_state_q[gx_nfa_cs_pick] : gx_nfa_pq_state;
+  wire [GX_TBKT_W-1:0] gx_nfa_p_bkt = gx_nfa_cs_pick_v ? gx_nfa_cs_bkt_q[gx_nfa_cs_pick] :
+      (gx_nfa_p_wild ? gx_nfa_pq_bkt_w : gx_nfa_pq_bkt_n);
+  wire [HOP_W-1:0] gx_nfa_p_hop = gx_nfa_cs_pick_v ? gx_nfa_cs_hop_q[gx_nfa_cs_pick] : {HOP_W{1'b0}};
+  wire [4*GX_TGT_W-1:0] gx_nfa_p_direct =
+      (gx_nfa_cs_pick_v || gx_nfa_pq_sub_q) ? {4 * GX_TGT_W{1'b0}} : gx_nfa_pq_direct;
+
+  assign gx_nfa_bkt_re = gx_nfa_p_v && gx_nfa_p_probe;
+  assign gx_nfa_bkt_addr = gx_nfa_p_bkt;
+  assign gx_nfa_bkt_bank = (BANKS == 2) ? gx_nfa_p_state[0] : 1'b0;
+  assign gx_nfa_probe = gx_nfa_head_go && gx_nfa_head_probe;
+  assign gx_nfa_probe_step = gx_nfa_pq_step;
+
+  always @(posedge clk) begin
+    gx_nfa_r1_step <= gx_nfa_p_step;
+    gx_nfa_r1_probe <= gx_nfa_p_probe;
+    gx_nfa_r1_wild <= gx_nfa_p_wild;
+    gx_nfa_r1_state <= gx_nfa_p_state;
+    gx_nfa_r1_bkt <= gx_nfa_p_bkt;
+    gx_nfa_r1_hop <= gx_nfa_p_hop;
+    gx_nfa_r1_direct <= gx_nfa_p_direct;
+    gx_nfa_r2_step <= gx_nfa_r1_step;
+    gx_nfa_r2_probe <= gx_nfa_r1_probe;
+    gx_nfa_r2_wild <= gx_nfa_r1_wild;
+    gx_nfa_r2_state <= gx_nfa_r1_state;
+    gx_nfa_r2_bkt <= gx_nfa_r1_bkt;
+    gx_nfa_r2_hop <= gx_nfa_r1_hop;
+    gx_nfa_r2_direct <= gx_nfa_r1_direct;
+  end
+
+  // Compare the bucket's entries with the probe
+  wire [GX_SYM_W-1:0] gx_nfa_r2_y = gx_nfa_r2_wild ? GX_SYM_WILD[GX_SYM_W-1:0] :
+      gx_nfa_ctx_sym[gx_nfa_r2_step*GX_SYM_W+:GX_SYM_W];
+  wire [NPRED*GX_PRED_W-1:0] gx_nfa_r2_preds =
+      gx_nfa_ctx_preds[gx_nfa_r2_step*NPRED*GX_PRED_W+:NPRED*GX_PRED_W];
+  wire [NPRED-1:0] gx_nfa_r2_pvalid = gx_nfa_ctx_pvalid[gx_nfa_r2_step*NPRED+:NPRED];
+  wire gx_nfa_r2_more = gx_nfa_r2_v && gx_nfa_r2_probe && gx_nfa_bucket[GX_TBUCKET_W-1];
+  wire gx_nfa_r2_last_hop = &gx_nfa_r2_hop;
+  wire gx_nfa_spawn = gx_nfa_r2_more && !gx_nfa_r2_last_hop;
+
+  reg [GX_TENT_W-1:0] gx_nfa_ent;
+  reg [GX_PKEY_W-1:0] gx_nfa_pkey;
+  reg gx_nfa_pkey_ok;
+  reg [3:0] gx_nfa_match;
+  always @* begin
+    for (k = 0; k < 4; k = k + 1) begin
+      gx_nfa_ent = gx_nfa_bucket[k*GX_TENT_W+:GX_TENT_W];
+      gx_nfa_pkey = gx_nfa_ent[GX_TE_PKEY+:GX_PKEY_W];
+      gx_nfa_pkey_ok = gx_nfa_pkey == GX_PKEY_NONE;
+      for (i = 0; i < NPRED; i = i + 1) begin
+        if (gx_nfa_r2_pvalid[i] && gx_nfa_pkey == {1'b0, gx_nfa_r2_preds[i*GX_PRED_W+:GX_PRED_W]})
+          gx_nfa_pkey_ok = 1'b1;
+      end
+      gx_nfa_match[k] = gx_nfa_r2_probe && gx_nfa_ent[GX_TE_VALID] &&
+          gx_nfa_ent[GX_TE_STATE+:GX_STATE_W] == gx_nfa_r2_state &&
+          gx_nfa_ent[GX_TE_SYM+:GX_SYM_W] == gx_nfa_r2_y && gx_nfa_pkey_ok;
+    end
+  end
+
+  // Assemble the output group
+  reg [GROUP_W-1:0] gx_nfa_group;
+  always @* begin
+    gx_nfa_group = {GROUP_W{1'b0}};
+    gx_nfa_group[4*GX_TGT_W-1:0] = gx_nfa_r2_direct;
+    for (k = 0; k < 4; k = k + 1) begin
+      gx_nfa_group[(4+2*k)*GX_TGT_W+:GX_TGT_W] = gx_nfa_bucket[k*GX_TENT_W+GX_TE_TGT_A+:GX_TGT_W];
+      gx_nfa_group[(5+2*k)*GX_TGT_W+:GX_TGT_W] = gx_nfa_bucket[k*GX_TENT_W+GX_TE_TGT_B+:GX_TGT_W];
+      if (!gx_nfa_match[k]) begin
+        gx_nfa_group[(4+2*k)*GX_TGT_W] = 1'b0;
+        gx_nfa_group[(5+2*k)*GX_TGT_W] = 1'b0;
+      end
+    end
+  end
+
+  // Flag the accepting targets, so the collector need not compare them
+  reg [SLOTS-1:0] gx_nfa_group_valid;
+  reg [SLOTS-1:0] gx_nfa_group_acc;
+  always @* begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      gx_nfa_group_valid[k] = gx_nfa_group[k*GX_TGT_W];
+      gx_nfa_group_acc[k]   = {1'b0, gx_nfa_group[k*GX_TGT_W+2+:GX_STATE_W]} < gx_nfa_accept_count;
+    end
+  end
+  wire gx_nfa_r2_fault = gx_nfa_r2_more && gx_nfa_r2_last_hop;
+
+  // Free chain slot for a spawn
+  reg [1:0] gx_nfa_cs_free;
+  always @* begin
+    gx_nfa_cs_free = 2'd0;
+    for (i = CHAINS - 1; i >= 0; i = i - 1) if (!gx_nfa_cs_v_q[i]) gx_nfa_cs_free = i[1:0];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_nfa_r1_v <= 1'b0;
+      gx_nfa_r2_v <= 1'b0;
+      gx_nfa_cs_v_q <= {CHAINS{1'b0}};
+      gx_nfa_pq_count_q <= 4'd0;
+      gx_nfa_pq_rd_q <= 3'd0;
+      gx_nfa_pq_wr_q <= 3'd0;
+      gx_nfa_pq_sub_q <= 1'b0;
+    end else begin
+      gx_nfa_r1_v <= gx_nfa_p_v;
+      gx_nfa_r2_v <= gx_nfa_r1_v;
+      if (gx_nfa_cs_pick_v) gx_nfa_cs_v_q[gx_nfa_cs_pick] <= 1'b0;
+      if (gx_nfa_spawn) gx_nfa_cs_v_q[gx_nfa_cs_free] <= 1'b1;
+      gx_nfa_pq_count_q <= gx_nfa_pq_count_q + gx_nfa_c_v - gx_nfa_pq_pop;
+      if (gx_nfa_c_v) gx_nfa_pq_wr_q <= gx_nfa_pq_wr_q + 1'b1;
+      if (gx_nfa_pq_pop) gx_nfa_pq_rd_q <= gx_nfa_pq_rd_q + 1'b1;
+      if (gx_nfa_head_split) gx_nfa_pq_sub_q <= 1'b1;
+      else if (gx_nfa_pq_pop) gx_nfa_pq_sub_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gx_nfa_spawn) begin
+      gx_nfa_cs_step_q[gx_nfa_cs_free]  <= gx_nfa_r2_step;
+      gx_nfa_cs_wild_q[gx_nfa_cs_free]  <= gx_nfa_r2_wild;
+      gx_nfa_cs_state_q[gx_nfa_cs_free] <= gx_nfa_r2_state;
+      gx_nfa_cs_bkt_q[gx_nfa_cs_free]   <= gx_nfa_r2_bkt + 1'b1;
+      gx_nfa_cs_hop_q[gx_nfa_cs_free]   <= gx_nfa_r2_hop + 1'b1;
+    end
+  end
+
+  // Work counts and table faults per parity
+  wire gx_nfa_take_pop;
+  reg [PEND_W-1:0] gx_nfa_pend_q[0:1];
+  reg [1:0] gx_nfa_fault_q;
+  wire gx_nfa_r2_push = gx_nfa_r2_v && (|gx_nfa_group_valid);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 0; k < 2; k = k + 1) begin
+        gx_nfa_pend_q[k] <= {PEND_W{1'b0}};
+        gx_nfa_of_count_q[k] <= 4'd0;
+        gx_nfa_of_rd_q[k] <= 3'd0;
+        gx_nfa_of_wr_q[k] <= 3'd0;
+        gx_nfa_of_taken_q[k] <= {SLOTS{1'b0}};
+      end
+      gx_nfa_fault_q <= 2'b00;
+    end else begin
+      for (k = 0; k < 2; k = k + 1) begin
+        gx_nfa_pend_q[k] <= gx_nfa_pend_q[k]
+            + (gx_nfa_in_fire && gx_nfa_in_step == k[0])
+            + (gx_nfa_head_split && gx_nfa_pq_step == k[0])
+            + (gx_nfa_spawn && gx_nfa_r2_step == k[0])
+            - (gx_nfa_r2_v && gx_nfa_r2_step == k[0]);
+        gx_nfa_of_count_q[k] <= gx_nfa_of_count_q[k]
+            + (gx_nfa_r2_push && gx_nfa_r2_step == k[0])
+            - (gx_nfa_take_pop && gx_nfa_take_step == k[0]);
+        if (gx_nfa_r2_push && gx_nfa_r2_step == k[0]) gx_nfa_of_wr_q[k] <= gx_nfa_of_wr_q[k] + 1'b1;
+        if (gx_nfa_take_valid && gx_nfa_take_step == k[0]) begin
+          if (gx_nfa_take_pop) begin
+            gx_nfa_of_rd_q[k] <= gx_nfa_of_rd_q[k] + 1'b1;
+            gx_nfa_of_taken_q[k] <= {SLOTS{1'b0}};
+          end else begin
+            gx_nfa_of_taken_q[k] <= gx_nfa_of_taken_q[k] | gx_nfa_take_mask;
+          end
+        end
+        if (gx_nfa_fault_clear[k]) gx_nfa_fault_q[k] <= 1'b0;
+        else if (gx_nfa_r2_fault && gx_nfa_r2_step == k[0]) gx_nfa_fault_q[k] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gx_nfa_r2_push) begin
+      gx_nfa_of_q[gx_nfa_r2_step][gx_nfa_of_wr_q[gx_nfa_r2_step]] <= gx_nfa_group;
+      gx_nfa_of_acc_q[gx_nfa_r2_step][gx_nfa_of_wr_q[gx_nfa_r2_step]] <= gx_nfa_group_acc;
+    end
+  end
+
+  // Heads with taken slots removed
+  reg [GROUP_W-1:0] gx_nfa_hd[0:1];
+  reg [SLOTS-1:0] gx_nfa_hd_rem[0:1];
+  always @* begin
+    for (k = 0; k < 2; k = k + 1) begin
+      gx_nfa_hd[k] = gx_nfa_of_q[k][gx_nfa_of_rd_q[k]];
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (gx_nfa_of_taken_q[k][i]) gx_nfa_hd[k][i*GX_TGT_W] = 1'b0;
+        gx_nfa_hd_rem[k][i] = gx_nfa_hd[k][i*GX_TGT_W];
+      end
+    end
+  end
+  assign gx_nfa_take_pop = gx_nfa_take_valid &&
+      ((gx_nfa_hd_rem[gx_nfa_take_step] & ~gx_nfa_take_mask) == {SLOTS{1'b0}});
+
+  assign gx_nfa_hd_valid[0] = gx_nfa_of_count_q[0] != 4'd0;
+  assign gx_nfa_hd_valid[1] = gx_nfa_of_count_q[1] != 4'd0;
+  assign gx_nfa_hd_single[0] = gx_nfa_of_count_q[0] == 4'd1;
+  assign gx_nfa_hd_single[1] = gx_nfa_of_count_q[1] == 4'd1;
+  assign gx_nfa_hd_acc0 = gx_nfa_of_acc_q[0][gx_nfa_of_rd_q[0]];
+  assign gx_nfa_hd_acc1 = gx_nfa_of_acc_q[1][gx_nfa_of_rd_q[1]];
+  assign gx_nfa_hd_group0 = gx_nfa_hd[0];
+  assign gx_nfa_hd_group1 = gx_nfa_hd[1];
+  assign gx_nfa_pend_zero[0] = gx_nfa_pend_q[0] == {PEND_W{1'b0}};
+  assign gx_nfa_pend_zero[1] = gx_nfa_pend_q[1] == {PEND_W{1'b0}};
+  assign gx_nfa_fault = gx_nfa_fault_q;
+
+endmodule

@@ -1,0 +1,195 @@
+// NFA accept event queue and output
+module gx_nfa_out (
+    clk,
+    rst_n,
+    gx_nfa_acc_push,
+    gx_nfa_acc_states,
+    gx_nfa_ev_push,
+    gx_nfa_ev_kind,
+    gx_nfa_ev_off,
+    gx_nfa_ev_status,
+    gx_nfa_ev_code,
+    gx_nfa_fail_set,
+    gx_nfa_fail_doc,
+    gx_nfa_fail_off,
+    gx_nfa_fail_code,
+    gx_nfa_unres_valid,
+    gx_nfa_unres_doc,
+    gx_nfa_aq_count,
+    gx_nfa_fail_pending,
+    gx_nfa_ae_valid,
+    gx_res_ae_ready,
+    gx_nfa_ae_kind,
+    gx_nfa_ae_state,
+    gx_nfa_ae_off,
+    gx_nfa_ae_status,
+    gx_nfa_ae_code
+);
+
+  // Take the shared definitions, most of which this unit does not use
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gx_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SPW = 2 * GX_LANES;
+  localparam DOC_W = 4;
+  localparam AQ_DEPTH = 16;
+  localparam AQ_W = 2 + GX_QID_W + GX_OFF_W + 2 + 4;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SPW-1:0] gx_nfa_acc_push;
+  // Accepting states are numbered below the query count
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [SPW*GX_STATE_W-1:0] gx_nfa_acc_states;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire gx_nfa_ev_push;
+  input wire [1:0] gx_nfa_ev_kind;
+  input wire [GX_OFF_W-1:0] gx_nfa_ev_off;
+  input wire [1:0] gx_nfa_ev_status;
+  input wire [3:0] gx_nfa_ev_code;
+  input wire gx_nfa_fail_set;
+  input wire [DOC_W-1:0] gx_nfa_fail_doc;
+  input wire [GX_OFF_W-1:0] gx_nfa_fail_off;
+  input wire [3:0] gx_nfa_fail_code;
+  input wire gx_nfa_unres_valid;
+  input wire [DOC_W-1:0] gx_nfa_unres_doc;
+  output wire [4:0] gx_nfa_aq_count;
+  output reg gx_nfa_fail_pending;
+  output reg gx_nfa_ae_valid;
+  input wire gx_res_ae_ready;
+  output reg [1:0] gx_nfa_ae_kind;
+  output reg [GX_QID_W-1:0] gx_nfa_ae_state;
+  output reg [GX_OFF_W-1:0] gx_nfa_ae_off;
+  output reg [1:0] gx_nfa_ae_status;
+  output reg [3:0] gx_nfa_ae_code;
+
+  integer i;
+
+  reg [AQ_W-1:0] gx_nfa_aq_q[0:AQ_DEPTH-1];
+  reg [3:0] gx_nfa_aq_rd_q, gx_nfa_aq_wr_q;
+  reg [DOC_W-1:0] gx_nfa_out_doc_q;
+  reg [DOC_W-1:0] gx_nfa_fail_doc_q;
+  reg [GX_OFF_W-1:0] gx_nfa_fail_off_q;
+  reg [3:0] gx_nfa_fail_code_q;
+  reg gx_nfa_drop_q;
+
+  // Stage the pushes for a cycle, so the collector's picks end in a register
+  reg [SPW-1:0] gx_nfa_acc_push_s1;
+  reg [SPW*GX_QID_W-1:0] gx_nfa_acc_states_s1;
+  reg gx_nfa_ev_push_s1;
+  reg [AQ_W-1:0] gx_nfa_ev_entry_s1;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_nfa_acc_push_s1 <= {SPW{1'b0}};
+      gx_nfa_ev_push_s1  <= 1'b0;
+    end else begin
+      gx_nfa_acc_push_s1 <= gx_nfa_acc_push;
+      gx_nfa_ev_push_s1  <= gx_nfa_ev_push;
+    end
+  end
+  always @(posedge clk) begin
+    for (i = 0; i < SPW; i = i + 1)
+    gx_nfa_acc_states_s1[i*GX_QID_W+:GX_QID_W] <= gx_nfa_acc_states[i*GX_STATE_W+:GX_QID_W];
+    gx_nfa_ev_entry_s1 <= {
+      gx_nfa_ev_code, gx_nfa_ev_status, gx_nfa_ev_off, {GX_QID_W{1'b0}}, gx_nfa_ev_kind
+    };
+  end
+
+  // Entries in the queue; the count given out adds the staged ones
+  reg [4:0] gx_nfa_aq_fill_q;
+
+  // Count and place the staged entries
+  reg [2:0] gx_nfa_npush;
+  reg [3:0] gx_nfa_aq_idx[0:SPW-1];
+  always @* begin
+    gx_nfa_npush = {2'b00, gx_nfa_ev_push_s1};
+    for (i = 0; i < SPW; i = i + 1) gx_nfa_npush = gx_nfa_npush + gx_nfa_acc_push_s1[i];
+    gx_nfa_aq_idx[0] = gx_nfa_aq_wr_q;
+    for (i = 1; i < SPW; i = i + 1) gx_nfa_aq_idx[i] = gx_nfa_aq_idx[i-1] + gx_nfa_acc_push_s1[i-1];
+  end
+  assign gx_nfa_aq_count = gx_nfa_aq_fill_q + {2'b00, gx_nfa_npush};
+
+  always @(posedge clk) begin
+    for (i = 0; i < SPW; i = i + 1) begin
+      if (gx_nfa_acc_push_s1[i])
+        gx_nfa_aq_q[gx_nfa_aq_idx[i]] <= {
+          {(GX_OFF_W + 6) {1'b0}}, gx_nfa_acc_states_s1[i*GX_QID_W+:GX_QID_W], GX_AE_ACCEPT
+        };
+    end
+    if (gx_nfa_ev_push_s1) gx_nfa_aq_q[gx_nfa_aq_wr_q] <= gx_nfa_ev_entry_s1;
+  end
+
+
+  // Pick the next output: the failure first, then the queue head
+  wire gx_nfa_aq_nonempty = gx_nfa_aq_fill_q != 5'd0;
+  wire [AQ_W-1:0] gx_nfa_aq_head = gx_nfa_aq_q[gx_nfa_aq_rd_q];
+  wire [1:0] gx_nfa_aq_kind = gx_nfa_aq_head[1:0];
+  wire gx_nfa_ae_free = !gx_nfa_ae_valid || gx_res_ae_ready;
+  wire gx_nfa_send_fail = gx_nfa_ae_free && gx_nfa_fail_pending &&
+      gx_nfa_fail_doc_q == gx_nfa_out_doc_q;
+  wire gx_nfa_aq_drop = gx_nfa_aq_nonempty && gx_nfa_drop_q && gx_nfa_aq_kind != GX_AE_DOC_END &&
+      !gx_nfa_send_fail;
+
+  // Hold a document end while one of its steps may still fail
+  wire gx_nfa_doc_end_hold = gx_nfa_aq_kind == GX_AE_DOC_END &&
+      ((gx_nfa_unres_valid && gx_nfa_unres_doc == gx_nfa_out_doc_q) ||
+       (gx_nfa_fail_pending && gx_nfa_fail_doc_q == gx_nfa_out_doc_q));
+  wire gx_nfa_aq_send = gx_nfa_ae_free && gx_nfa_aq_nonempty && !gx_nfa_send_fail &&
+      !gx_nfa_aq_drop && !gx_nfa_doc_end_hold;
+  wire gx_nfa_aq_pop = gx_nfa_aq_drop || gx_nfa_aq_send;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_nfa_aq_fill_q <= 5'd0;
+      gx_nfa_aq_rd_q <= 4'd0;
+      gx_nfa_aq_wr_q <= 4'd0;
+      gx_nfa_fail_pending <= 1'b0;
+      gx_nfa_fail_doc_q <= {DOC_W{1'b0}};
+      gx_nfa_fail_off_q <= {GX_OFF_W{1'b0}};
+      gx_nfa_fail_code_q <= 4'd0;
+      gx_nfa_ae_valid <= 1'b0;
+      gx_nfa_ae_kind <= 2'd0;
+      gx_nfa_ae_state <= {GX_QID_W{1'b0}};
+      gx_nfa_ae_off <= {GX_OFF_W{1'b0}};
+      gx_nfa_ae_status <= 2'd0;
+      gx_nfa_ae_code <= 4'd0;
+      gx_nfa_drop_q <= 1'b0;
+      gx_nfa_out_doc_q <= {DOC_W{1'b0}};
+    end else begin
+      gx_nfa_aq_fill_q <= gx_nfa_aq_fill_q + {2'b00, gx_nfa_npush} - {4'd0, gx_nfa_aq_pop};
+      gx_nfa_aq_wr_q   <= gx_nfa_aq_wr_q + {1'b0, gx_nfa_npush};
+      if (gx_nfa_aq_pop) gx_nfa_aq_rd_q <= gx_nfa_aq_rd_q + 1'b1;
+
+      if (gx_nfa_fail_set) begin
+        gx_nfa_fail_pending <= 1'b1;
+        gx_nfa_fail_doc_q   <= gx_nfa_fail_doc;
+        gx_nfa_fail_off_q   <= gx_nfa_fail_off;
+        gx_nfa_fail_code_q  <= gx_nfa_fail_code;
+      end else if (gx_nfa_send_fail) begin
+        gx_nfa_fail_pending <= 1'b0;
+      end
+
+      if (gx_nfa_ae_free) gx_nfa_ae_valid <= gx_nfa_send_fail || gx_nfa_aq_send;
+      if (gx_nfa_send_fail) begin
+        gx_nfa_ae_kind <= GX_AE_EXC;
+        gx_nfa_ae_state <= {GX_QID_W{1'b0}};
+        gx_nfa_ae_off <= gx_nfa_fail_off_q;
+        gx_nfa_ae_status <= GX_ST_OVERFLOW;
+        gx_nfa_ae_code <= gx_nfa_fail_code_q;
+        gx_nfa_drop_q <= 1'b1;
+      end else if (gx_nfa_aq_send) begin
+        gx_nfa_ae_kind <= gx_nfa_aq_kind;
+        gx_nfa_ae_state <= gx_nfa_aq_head[2+:GX_QID_W];
+        gx_nfa_ae_off <= gx_nfa_aq_head[2+GX_QID_W+:GX_OFF_W];
+        gx_nfa_ae_status <= gx_nfa_aq_head[2+GX_QID_W+GX_OFF_W+:2];
+        gx_nfa_ae_code <= gx_nfa_aq_head[4+GX_QID_W+GX_OFF_W+:4];
+        if (gx_nfa_aq_kind == GX_AE_DOC_END) begin
+          gx_nfa_drop_q <= 1'b0;
+          gx_nfa_out_doc_q <= gx_nfa_out_doc_q + 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
