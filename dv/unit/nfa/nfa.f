@@ -1,5 +1,4 @@
-// NFA unit testbench, from the repository root (GX_BUILD_SMALL for the small build; +define+GX_NFA_TB_GEN_W=16 for the full generation width):
-// poppy sim -f dv/unit/nfa/nfa.f +define+GX_BUILD_LARGE --top tb_gx_nfa --seed 1
+// NFA and stack unit testbench, top tb_gx_nfa: make test TEST_ONLY=nfa_unit (+define+GX_NFA_TB_GEN_W=16 for the full generation width)
 +incdir+rtl/include
 rtl/ram/gx_ram_1rw.v
 rtl/ram/gx_ram_1r1w.v
