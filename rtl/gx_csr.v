@@ -224,6 +224,7 @@ module gx_csr (
   reg gx_csr_drain_q;
   reg gx_csr_accepting_q;
   reg gx_csr_drained_q;
+  reg gx_csr_fresh_q;
   reg [GX_CSR_SETTLE_W-1:0] gx_csr_settle_q;
   reg [GX_STATE_W-1:0] gx_csr_start_state_q;
   reg [GX_STATE_W:0] gx_csr_accept_count_q;
@@ -453,6 +454,14 @@ module gx_csr (
   wire gx_csr_units_idle = gx_lex_idle & gx_sym_idle & gx_prd_idle & gx_nfa_idle &
       gx_stk_idle & gx_res_idle;
   wire gx_csr_quiet = ~gx_csr_entry_busy & gx_csr_units_idle;
+
+  // Set DRAINED together with READY after a reset, since nothing has entered yet
+  wire gx_csr_ready_rise = ~gx_csr_ready_q & gx_stk_ready & gx_res_ready;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gx_csr_fresh_q <= 1'b1;
+    else if (gx_csr_accepting_d || gx_ing_in_doc) gx_csr_fresh_q <= 1'b0;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gx_csr_settle_q  <= {GX_CSR_SETTLE_W{1'b0}};
@@ -460,7 +469,8 @@ module gx_csr (
     end else begin
       if (!gx_csr_quiet) gx_csr_settle_q <= {GX_CSR_SETTLE_W{1'b0}};
       else if (gx_csr_settle_q != GX_CSR_SETTLE) gx_csr_settle_q <= gx_csr_settle_q + 1'b1;
-      if (gx_csr_entry_busy) gx_csr_drained_q <= 1'b0;
+      if (gx_csr_ready_rise && gx_csr_fresh_q) gx_csr_drained_q <= 1'b1;
+      else if (gx_csr_entry_busy) gx_csr_drained_q <= 1'b0;
       else if (gx_csr_quiet && gx_csr_settle_q == GX_CSR_SETTLE) gx_csr_drained_q <= 1'b1;
     end
   end
