@@ -6,7 +6,7 @@ BUILDS       := large small
 BUILD_DIR    := build
 JOBS         ?= $(shell nproc)
 TEST_ONLY    ?=
-export SIM_TEMPLATE
+export SIM_TEMPLATE SIM_RANDOM_STATE
 
 .PHONY: all lint lint-verilator lint-slang test elab synth mutants mutants-draw coverage clean
 

@@ -67,13 +67,27 @@ def expand_lists(test):
     return words
 
 
+def expand_args(test):
+    words = []
+    for arg in test["args"]:
+        # A random start state of every flop and memory below the named module
+        if arg.startswith("@random_state:"):
+            template = os.environ.get("SIM_RANDOM_STATE", "")
+            if not template:
+                sys.exit("regress: no random start state option (SIM_RANDOM_STATE) given")
+            words += shlex.split(template.format(seed=test["seed"], dut=arg.split(":", 1)[1]))
+        else:
+            words.append(arg)
+    return words
+
+
 def run_one(test, template, root, build_dir, timeout):
     log_path = os.path.join(build_dir, f"{test['name']}.log")
     command = template.format(
         files=" ".join(shlex.quote(w) for w in expand_lists(test)),
         top=test["top"],
         seed=test["seed"],
-        args=" ".join(shlex.quote(a) for a in test["args"]),
+        args=" ".join(shlex.quote(a) for a in expand_args(test)),
     )
     start = time.time()
     # Run in a session of its own so that a time-out ends the whole process group

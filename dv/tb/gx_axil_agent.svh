@@ -38,6 +38,12 @@ class gx_axil_agent;
 
   int entries_written;
 
+  // Stimulus switches: most cycles before bready or rready, and the percentage of writes
+  // that offer the address and the data up to max_split cycles apart, in either order
+  int response_delay = 0;
+  int split_percent = 0;
+  int max_split = 3;
+
   function new(virtual gx_axil_if vif);
     this.vif = vif;
     forget_stage();
@@ -66,12 +72,18 @@ class gx_axil_agent;
     bit address_done = 0;
     bit data_done = 0;
     int waited = 0;
+    int address_hold = 0;
+    int data_hold = 0;
+    if (split_percent > 0 && $urandom_range(99) < split_percent) begin
+      if ($urandom_range(1)) address_hold = $urandom_range(max_split, 1);
+      else data_hold = $urandom_range(max_split, 1);
+    end
     vif.awaddr  <= addr[11:0];
-    vif.awvalid <= 1'b1;
+    vif.awvalid <= address_hold == 0;
     vif.wdata   <= data;
     vif.wstrb   <= 4'hF;
-    vif.wvalid  <= 1'b1;
-    vif.bready  <= 1'b1;
+    vif.wvalid  <= data_hold == 0;
+    vif.bready  <= response_delay == 0;
     while (!(address_done && data_done)) begin
       @(posedge vif.clk);
       if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
@@ -82,11 +94,18 @@ class gx_axil_agent;
         data_done = 1;
         vif.wvalid <= 1'b0;
       end
+      if (address_hold > 0 && --address_hold == 0) vif.awvalid <= 1'b1;
+      if (data_hold > 0 && --data_hold == 0) vif.wvalid <= 1'b1;
       if (++waited > timeout_cycles) $fatal(1, "AXI4-Lite write to 0x%03h not taken", addr);
     end
     while (vif.bvalid !== 1'b1) begin
       @(posedge vif.clk);
       if (++waited > timeout_cycles) $fatal(1, "AXI4-Lite write to 0x%03h got no response", addr);
+    end
+    if (response_delay > 0) begin
+      repeat ($urandom_range(response_delay)) @(posedge vif.clk);
+      vif.bready <= 1'b1;
+      @(posedge vif.clk);
     end
     resp = vif.bresp;
     vif.bready <= 1'b0;
@@ -96,7 +115,7 @@ class gx_axil_agent;
     int waited = 0;
     vif.araddr  <= addr[11:0];
     vif.arvalid <= 1'b1;
-    vif.rready  <= 1'b1;
+    vif.rready  <= response_delay == 0;
     do begin
       @(posedge vif.clk);
       if (++waited > timeout_cycles) $fatal(1, "AXI4-Lite read of 0x%03h not taken", addr);
@@ -105,6 +124,11 @@ class gx_axil_agent;
     while (vif.rvalid !== 1'b1) begin
       @(posedge vif.clk);
       if (++waited > timeout_cycles) $fatal(1, "AXI4-Lite read of 0x%03h got no data", addr);
+    end
+    if (response_delay > 0) begin
+      repeat ($urandom_range(response_delay)) @(posedge vif.clk);
+      vif.rready <= 1'b1;
+      @(posedge vif.clk);
     end
     data = vif.rdata;
     resp = vif.rresp;

@@ -8,6 +8,9 @@ class gx_doc_item;
   gx_result expected;
   longint unsigned last_cycle;
   bit sent;
+
+  // Exact tkeep of every beat, tlast on the last; empty for random beats
+  bit [3:0] layout[$];
 endclass
 
 class gx_axis_driver;
@@ -67,13 +70,14 @@ class gx_axis_driver;
     return percent > 0 && $urandom_range(99) < percent;
   endfunction
 
-  // Hold one beat until it is taken
+  // Hold one beat until it is taken or the block is reset
   task send_beat(bit [31:0] data, bit [3:0] keep, bit last);
+    if (ctl.rst_n !== 1'b1) return;
     vif.tdata  <= data;
     vif.tkeep  <= keep;
     vif.tlast  <= last;
     vif.tvalid <= 1'b1;
-    do @(posedge vif.clk); while (vif.tready !== 1'b1);
+    do @(posedge vif.clk); while (vif.tready !== 1'b1 && ctl.rst_n === 1'b1);
     if (first_cycle == 0) first_cycle = ctl.cycle;
     last_cycle = ctl.cycle;
   endtask
@@ -81,7 +85,9 @@ class gx_axis_driver;
   task drive_doc(gx_doc_item item);
     int n = item.bytes.size();
     int next = 0;
+    int beat = 0;
     bit done = 0;
+    bit exact = item.layout.size() > 0;
     while (!done) begin
       bit [31:0] data = $urandom;
       bit [3:0] keep;
@@ -94,7 +100,15 @@ class gx_axis_driver;
       end
 
       // Fill the kept lanes, or send a beat without bytes
-      if (chance(zero_keep_percent)) begin
+      if (exact) begin
+        keep = item.layout[beat];
+        for (int lane = 0; lane < 4; lane++) begin
+          if (keep[lane]) begin
+            data[8*lane+:8] = item.bytes[next];
+            next++;
+          end
+        end
+      end else if (chance(zero_keep_percent)) begin
         keep = 4'h0;
       end else begin
         keep = chance(hole_percent) ? 4'($urandom_range(15, 1)) : 4'hF;
@@ -109,11 +123,13 @@ class gx_axis_driver;
       end
 
       // End the document, sometimes on a separate beat without bytes
-      last = next == n && !(keep != 0 && chance(zero_keep_percent));
+      if (exact) last = beat == item.layout.size() - 1;
+      else last = next == n && !(keep != 0 && chance(zero_keep_percent));
+      beat++;
       send_beat(data, keep, last);
       bytes_sent += $countones(keep);
       current_sent += $countones(keep);
-      done = last;
+      done = last || ctl.rst_n !== 1'b1;
     end
     item.last_cycle = ctl.cycle;
     item.sent = 1;
@@ -131,6 +147,9 @@ class gx_axis_driver;
         current_sent = 0;
         busy = 1;
         drive_doc(item);
+
+        // Restart at a document boundary after a reset of the block, dropping the queue
+        if (ctl.rst_n !== 1'b1) pending.delete();
         busy = 0;
         if (chance(gap_percent) || pending.size() == 0) vif.tvalid <= 1'b0;
       end

@@ -114,6 +114,7 @@ class gx_env;
   gx_image_sim image;
   gx_docgen docgen;
   gx_querygen querygen;
+  gx_coverage coverage;
 
   int doc_count;
   int doc_limit = 16777216;
@@ -147,6 +148,7 @@ class gx_env;
     image = new(small_build);
     docgen = new(seed);
     querygen = new(seed + 1);
+    coverage = new(ctl, in_vif, out_vif, axil_vif);
     if ($test$plusargs("GX_FULL_RELOAD")) axil.skip_unchanged = 0;
   endfunction
 
@@ -156,12 +158,15 @@ class gx_env;
       monitor.run();
       watch_progress();
       watch_reset();
+      coverage.run();
     join_none
   endtask
 
   // Outputs stay low while rst_n is low
   task watch_reset();
     bit reported = 0;
+    // Skip the power-up edge, which samples state that no reset edge has cleared yet
+    @(posedge ctl.clk);
     forever begin
       @(posedge ctl.clk);
       if (ctl.rst_n !== 1'b0) begin
@@ -318,6 +323,7 @@ class gx_env;
       scoreboard.note_failure($sformatf("image check: %s", image.errors[0]));
     loaded = queries;
     model.set_queries(queries);
+    coverage.sample_queries(queries);
     model.counter = compiler;
     scoreboard.set_queries(queries);
     $display(

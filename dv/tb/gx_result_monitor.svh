@@ -82,6 +82,12 @@ class gx_result_monitor;
     forever begin
       @(posedge vif.clk);
 
+      // Discard a partial packet when the block is reset
+      if (ctl.rst_n !== 1'b1) begin
+        words.delete();
+        held = 0;
+      end
+
       // Check that a word offered and not taken stays until it is taken
       if (held && (vif.tvalid !== 1'b1 || vif.tdata !== held_data || vif.tlast !== held_last))
         scoreboard.note_failure("m_axis changed or dropped a word before it was taken");

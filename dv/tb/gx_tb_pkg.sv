@@ -11,6 +11,9 @@ package gx_tb_pkg;
   `include "gx_result_monitor.svh"
   `include "gx_axil_agent.svh"
   `include "gx_scoreboard.svh"
+  `include "gx_coverage.svh"
   `include "gx_env.svh"
+  `include "gx_tests_corner.svh"
+  `include "gx_tests_ctl.svh"
   `include "gx_tests.svh"
 endpackage

@@ -49,6 +49,8 @@ class gx_tests;
       "payment": payment();
       "malformed": malformed();
       "cases": cases();
+      "corner_split", "corner_deep", "limit_active", "doclimit_full", "dedup_wrap", "pred_random", "table_fault": gx_corner_tests::start(env, name);
+      "drain", "reset", "random_init", "counters", "seq_wrap", "axil_bp": gx_tests_ctl::dispatch(env, name);
       default: env.scoreboard.note_failure($sformatf("no test named %s", name));
     endcase
     env.finish();
