@@ -131,6 +131,8 @@ Document input
 
 A document is the sequence of bytes whose ``tkeep`` bit is set, from the first
 beat after the previous ``tlast`` up to and including the beat with ``tlast``.
+A document starts with its first transferred beat, even one that carries no
+bytes, and from then on it is taken to its ``tlast`` whatever ``CTRL`` says.
 A beat whose ``tkeep`` is all zero carries no bytes, and holes may fall
 anywhere in a beat. A beat with ``tlast`` and no bytes ends the document, so a
 single such beat is a document of length zero, which is MALFORMED (no root
@@ -481,7 +483,8 @@ writes to an unused or read-only address are ignored. Both answer OKAY.
    * - 0x110
      - ``CNT_BYTES``
      - RW
-     - Document bytes accepted at the input
+     - Document bytes accepted at the input, including the discarded rest of
+       a document after its first violation
    * - 0x114
      - ``CNT_MATCHES``
      - RW
@@ -508,7 +511,8 @@ A result counts when its header word is transferred on the output. When an
 event and a clearing write meet in one cycle, the counter ends at zero and the
 event is lost.
 
-``READY`` is set once the post-reset sweep is done. ``ACCEPTING`` is set while
+``READY`` is set once the post-reset sweep is done, and ``DRAINED`` is set in
+the same cycle. ``ACCEPTING`` is set while
 ``READY`` and ``ENABLE`` are set and ``DRAIN`` is clear. ``DRAINED`` is set
 while the block is not accepting, no document has been partly accepted, and
 no document or result is inside the block, including a result packet not yet
@@ -549,8 +553,9 @@ sequence number, ``CTRL``, the image registers and the counters. While ``rst_n``
 ``READY`` is set, ``s_axis_tready``, ``s_axil_awready``, ``s_axil_wready`` and
 ``s_axil_arready`` are low and ``m_axis_tvalid``, ``s_axil_bvalid`` and
 ``s_axil_rvalid`` are low. The post-reset sweep takes at most 16,384 cycles
-in the large build and 2,048 in the small one. After it, AXI4-Lite works at
-once, and documents are accepted once you set ``ENABLE``.
+in the large build and 2,048 in the small one, counted from the first clock
+edge with ``rst_n`` high. After it, AXI4-Lite works at once, and documents are
+accepted once you set ``ENABLE``.
 
 The stream partners must be reset with the block. If the block alone is
 reset, the source must restart at a document boundary and the consumer must
