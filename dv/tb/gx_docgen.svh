@@ -574,6 +574,35 @@ class gx_docgen;
     put({"<", name, attrs, ">", text, "</", name, ">"});
   endfunction
 
+  protected function void empty_leaf(string name, string attrs);
+    if (open_names.size() >= level_limit) return;
+    newline();
+    put({"<", name, attrs, rng.chance(20) ? " />" : "/>"});
+  endfunction
+
+  protected function void comment_line(string text);
+    newline();
+    put({"<!-- ", text, " -->"});
+  endfunction
+
+  // Bytes that close_all writes for the elements still open
+  protected function int tail_bytes();
+    int n = 1;
+    foreach (open_names[k]) n += 1 + 2 * k + 3 + open_names[k].len();
+    return n;
+  endfunction
+
+  // Close every open element with fixed indentation, so that tail_bytes is exact
+  protected function void close_all();
+    while (open_names.size() > 0) begin
+      string name = open_names.pop_back();
+      put("\n");
+      repeat (open_names.size()) put("  ");
+      put({"</", name, ">"});
+    end
+    put("\n");
+  endfunction
+
   protected function string digits(int count);
     string s = "";
     repeat (count) s = {s, string'(8'(rng.between("0", "9")))};
@@ -584,10 +613,27 @@ class gx_docgen;
     return $sformatf("%0d.%02d", rng.between(1, 250000), rng.between(0, 99));
   endfunction
 
+  // An attribute with the usual quoting and spacing, written now and then with a character
+  // reference that normalizes to the same value
+  protected function string attribute(string name, string value);
+    string v = value;
+    if (rng.chance(3) && v.len() > 0) v = $sformatf("&#x%0X;%s", v[0], v.substr(1, v.len() - 1));
+    if (rng.chance(10)) return {" ", name, " = '", v, "'"};
+    return {" ", name, "=\"", v, "\""};
+  endfunction
+
+  protected function string currency_code();
+    string list[$] = '{"EUR", "EUR", "EUR", "USD", "CHF", "GBP", "JPY", "SEK"};
+    return rng.pick(list);
+  endfunction
+
   protected function string currency();
-    string list[$] = '{"EUR", "EUR", "EUR", "USD", "CHF", "GBP"};
-    string c = rng.pick(list);
-    return rng.chance(10) ? {" Ccy = '", c, "'"} : {" Ccy=\"", c, "\""};
+    return attribute("Ccy", currency_code());
+  endfunction
+
+  protected function string language();
+    string list[$] = '{"en", "en", "de", "fr", "it", "en-GB", "de-CH"};
+    return attribute("xml:lang", rng.pick(list));
   endfunction
 
   protected function string party_name();
@@ -609,6 +655,22 @@ class gx_docgen;
     return $sformatf("2026-%02d-%02d", rng.between(1, 12), rng.between(1, 28));
   endfunction
 
+  protected function string bic();
+    string banks[$] = '{"COBADEFF", "DEUTDEFF", "BNPAFRPP", "UBSWCHZH", "BARCGB22", "NDEADKKK"};
+    return {rng.pick(banks), rng.chance(50) ? "XXX" : digits(3)};
+  endfunction
+
+  protected function string remittance_text();
+    if (rng.chance(4)) return {"<![CDATA[Invoice ", digits(6), " <paid> & settled]]>"};
+    return {
+      rng.chance(50) ? "Invoice " : "Rechnung ",
+      digits(6),
+      " &amp; credit note ",
+      rng.chance(30) ? "&#x2116; " : "",
+      digits(3)
+    };
+  endfunction
+
   protected function void postal_address();
     string towns[$] = '{
         "Frankfurt am Main",
@@ -627,33 +689,55 @@ class gx_docgen;
     close();
   endfunction
 
+  protected function void organisation_id();
+    string schemes[$] = '{"LEI", "BIC", "TXID", "CUST"};
+    if (!open("Id")) return;
+    if (open("OrgId")) begin
+      if (open("Othr")) begin
+        leaf("Id", {"529900", digits(12)}, attribute("SchmeNm", rng.pick(schemes)));
+        close();
+      end
+      close();
+    end
+    close();
+  endfunction
+
   protected function void party(string role, bit institution);
     if (!open(role)) return;
     if (institution) begin
       if (open("FinInstnId")) begin
-        leaf("BICFI", {"BANK", "DE", "FF", digits(3)});
+        leaf("BICFI", bic());
+        if (rng.chance(30)) leaf("LEI", {"529900", digits(14)});
         close();
       end
     end else begin
       leaf("Nm", party_name());
       if (rng.chance(70)) postal_address();
+      if (rng.chance(50)) organisation_id();
     end
     close();
   endfunction
 
   protected function void account(string role);
+    string schemes[$] = '{"BBAN", "CUID", "UPIC"};
     if (!open(role)) return;
     if (open("Id")) begin
-      leaf("IBAN", {"DE", digits(20)});
+      if (rng.chance(70)) begin
+        leaf("IBAN", {"DE", digits(20)});
+      end else if (open("Othr")) begin
+        leaf("Id", digits(12), attribute("SchmeNm", rng.pick(schemes)));
+        close();
+      end
       close();
     end
+    if (rng.chance(40)) leaf("Ccy", currency_code());
     close();
   endfunction
 
   protected function void agent(string role);
     if (!open(role)) return;
     if (open("FinInstnId")) begin
-      leaf("BICFI", {"COBADEFF", digits(3)});
+      leaf("BICFI", bic());
       close();
     end
     close();
@@ -662,19 +746,19 @@ class gx_docgen;
   protected function void supplementary();
     int extra = rng.between(1, 6);
     int opened = 0;
-    if (!open("SplmtryData")) return;
+    if (!open("SplmtryData", attribute("PlcAndNm", "Cnts"))) return;
     opened++;
     for (int k = 0; k < extra; k++) begin
       if (!open(k % 2 == 0 ? "Envlp" : "Cnts")) break;
       opened++;
     end
-    leaf("Item", "&#x2713; checked");
+    leaf("Item", "&#x2713; checked", rng.chance(50) ? attribute("Tp", "CHK") : "");
     repeat (opened) close();
   endfunction
 
   protected function void remittance();
     if (!open("RmtInf")) return;
-    if (rng.chance(40)) leaf("Ustrd", {"Invoice ", digits(6), " &amp; credit note"});
+    if (rng.chance(40)) leaf("Ustrd", remittance_text(), language());
     else if (open("Strd")) begin
       if (open("RfrdDocInf")) begin
         if (open("Tp")) begin
@@ -690,8 +774,10 @@ class gx_docgen;
       end
       if (open("RfrdDocAmt")) begin
         leaf("DuePyblAmt", amount(), currency());
+        if (rng.chance(30)) leaf("RmtdAmt", amount(), currency());
         close();
       end
+      if (rng.chance(30)) leaf("AddtlRmtInf", remittance_text(), language());
       close();
     end
     close();
@@ -702,8 +788,13 @@ class gx_docgen;
     leaf("MsgId", {"MSG", digits(10)});
     leaf("CreDtTm", {date(), "T09:30:00"});
     leaf("NbOfTxs", $sformatf("%0d", count));
+    if (rng.chance(50)) leaf("TtlIntrBkSttlmAmt", amount(), currency());
     if (open("SttlmInf")) begin
       leaf("SttlmMtd", rng.chance(50) ? "CLRG" : "INDA");
+      if (rng.chance(40) && open("ClrSys")) begin
+        leaf("Cd", rng.chance(50) ? "TGT" : "EBA");
+        close();
+      end
       close();
     end
     close();
@@ -711,19 +802,20 @@ class gx_docgen;
 
   protected function void credit_transfer(bit institution);
     if (!open("CdtTrfTxInf")) return;
-    if (rng.chance(20)) begin
-      newline();
-      put({"<!-- transaction ", digits(4), " -->"});
-    end
+    if (rng.chance(20)) comment_line({"transaction ", digits(4)});
     if (open("PmtId")) begin
       leaf("InstrId", {"INSTR", digits(8)});
       leaf("EndToEndId", {"E2E-", digits(10)});
       leaf("TxId", {"TX", digits(12)});
+      if (rng.chance(30))
+        leaf("UETR", {digits(8), "-", digits(4), "-4", digits(3), "-a", digits(3), "-", digits(12)
+             });
       close();
     end
     leaf("IntrBkSttlmAmt", amount(), currency());
     leaf("IntrBkSttlmDt", date());
-    leaf("ChrgBr", "SLEV");
+    if (rng.chance(30)) leaf("InstdAmt", amount(), currency());
+    leaf("ChrgBr", rng.chance(80) ? "SLEV" : "SHAR");
     agent("DbtrAgt");
     party("Dbtr", institution);
     if (!institution) account("DbtrAcct");
@@ -736,29 +828,85 @@ class gx_docgen;
   endfunction
 
   protected function void statement_entry();
-    if (!open("Ntry")) return;
+    if (!open("Ntry", rng.chance(30) ? attribute("Sts", "BOOK") : "")) return;
+    leaf("NtryRef", digits(8));
     leaf("Amt", amount(), currency());
     leaf("CdtDbtInd", rng.chance(50) ? "CRDT" : "DBIT");
     if (open("Sts")) begin
-      leaf("Cd", "BOOK");
+      leaf("Cd", rng.chance(90) ? "BOOK" : "PDNG");
       close();
     end
     if (open("BookgDt")) begin
       leaf("Dt", date());
       close();
     end
+    if (open("ValDt")) begin
+      leaf("Dt", date());
+      close();
+    end
     if (open("NtryDtls")) begin
       if (open("TxDtls")) begin
-        party("Dbtr", 0);
+        if (open("Refs")) begin
+          leaf("EndToEndId", {"E2E-", digits(10)});
+          leaf("AcctSvcrRef", {"ASR", digits(9)});
+          close();
+        end
+        if (open("AmtDtls")) begin
+          if (open("TxAmt")) begin
+            leaf("Amt", amount(), currency());
+            close();
+          end
+          close();
+        end
+        if (open("RltdPties")) begin
+          party("Dbtr", 0);
+          account("DbtrAcct");
+          close();
+        end
         remittance();
         close();
       end
       close();
     end
+    if (rng.chance(20)) leaf("AddtlNtryInf", remittance_text(), language());
     close();
   endfunction
 
-  protected function void trade_confirmation();
+  protected function void status_report_item();
+    string reasons[$] = '{"AC01", "AC04", "AM04", "MS03", "NARR"};
+    string status = rng.chance(80) ? "ACSC" : "RJCT";
+    if (!open("TxInfAndSts")) return;
+    leaf("StsId", {"STS", digits(8)});
+    leaf("OrgnlEndToEndId", {"E2E-", digits(10)});
+    leaf("OrgnlTxId", {"TX", digits(12)});
+    leaf("TxSts", status);
+    if (status == "RJCT" && open("StsRsnInf")) begin
+      if (open("Rsn")) begin
+        leaf("Cd", rng.pick(reasons));
+        close();
+      end
+      leaf("AddtlInf", remittance_text(), language());
+      close();
+    end
+    leaf("AccptncDtTm", {date(), "T10:15:00"});
+    if (open("OrgnlTxRef")) begin
+      leaf("IntrBkSttlmAmt", amount(), currency());
+      leaf("IntrBkSttlmDt", date());
+      if (open("SttlmInf")) begin
+        leaf("SttlmMtd", "CLRG");
+        close();
+      end
+      remittance();
+      agent("DbtrAgt");
+      party("Dbtr", 0);
+      agent("CdtrAgt");
+      party("Cdtr", 0);
+      close();
+    end
+    close();
+  endfunction
+
+  protected function void trade_instruction();
     if (!open("TradInf")) return;
     leaf("TradDt", date());
     leaf("MsgId", {"FX", digits(8)});
@@ -773,9 +921,69 @@ class gx_docgen;
     if (open("TradAmts")) begin
       leaf("Amt", amount(), currency());
       leaf("AgrdRate", $sformatf("1.%04d", rng.between(0, 9999)));
+      if (rng.chance(50)) leaf("SttlmAmt", amount(), currency());
       close();
     end
     close();
+  endfunction
+
+  // FpML-shaped trade confirmation
+  protected function void fpml_amount(string name);
+    if (!open(name)) return;
+    leaf("currency", currency_code(), attribute("currencyScheme", "iso4217"));
+    leaf("amount", amount());
+    close();
+  endfunction
+
+  protected function void fpml_trade();
+    string parties[2] = '{"party1", "party2"};
+    if (!open("trade")) return;
+    if (rng.chance(15)) comment_line({"trade ", digits(5)});
+    if (open("tradeHeader")) begin
+      foreach (parties[p]) begin
+        if (open("partyTradeIdentifier")) begin
+          empty_leaf("partyReference", attribute("href", parties[p]));
+          leaf("tradeId", {"TW", digits(6)}, attribute(
+               "tradeIdScheme", rng.chance(50) ? "trade-id" : "http://fx.example/trade-id"));
+          close();
+        end
+      end
+      leaf("tradeDate", date());
+      close();
+    end
+    if (open("fxSingleLeg")) begin
+      for (int leg = 1; leg <= 2; leg++) begin
+        if (open($sformatf("exchangedCurrency%0d", leg))) begin
+          empty_leaf("payerPartyReference", attribute("href", parties[leg-1]));
+          empty_leaf("receiverPartyReference", attribute("href", parties[2-leg]));
+          fpml_amount("paymentAmount");
+          close();
+        end
+      end
+      leaf("valueDate", date());
+      if (open("exchangeRate")) begin
+        if (open("quotedCurrencyPair")) begin
+          leaf("currency1", currency_code());
+          leaf("currency2", currency_code());
+          leaf("quoteBasis", "Currency2PerCurrency1");
+          close();
+        end
+        leaf("rate", $sformatf("1.%04d", rng.between(0, 9999)));
+        close();
+      end
+      close();
+    end
+    close();
+  endfunction
+
+  protected function void fpml_parties();
+    for (int p = 1; p <= 2; p++) begin
+      if (open("party", attribute("id", $sformatf("party%0d", p)))) begin
+        leaf("partyId", bic(), attribute("partyIdScheme", "BIC"));
+        leaf("partyName", party_name(), rng.chance(30) ? language() : "");
+        close();
+      end
+    end
   endfunction
 
   protected function void payment_item(int kind);
@@ -783,67 +991,130 @@ class gx_docgen;
       0: credit_transfer(0);
       1: credit_transfer(1);
       2: statement_entry();
-      default: trade_confirmation();
+      3: trade_instruction();
+      4: status_report_item();
+      default: fpml_trade();
     endcase
   endfunction
 
+  // A document of one kind: customer and institution credit transfers, a statement, an FX
+  // trade instruction, a payment status report or a trade confirmation
   function gx_bytes_t payment_doc(int min_bytes, int max_bytes, int max_depth);
-    string kinds[4] = '{"FIToFICstmrCdtTrf", "FICdtTrf", "BkToCstmrStmt", "FXTradInstr"};
-    string schemas[4] = '{
+    string kinds[6] = '{
+        "FIToFICstmrCdtTrf",
+        "FICdtTrf",
+        "BkToCstmrStmt",
+        "FXTradInstr",
+        "FIToFIPmtStsRpt",
+        "requestConfirmation"
+    };
+    string schemas[5] = '{
         "pacs.008.001.08",
         "pacs.009.001.08",
         "camt.053.001.08",
-        "fxtr.014.001.05"
+        "fxtr.014.001.05",
+        "pacs.002.001.10"
     };
-    int kind = rng.below(4);
-    int tail;
+    int kind = rng.below(6);
+    int goal;
+    int reserve = 0;
     int items = 0;
     out.delete();
     open_names.delete();
-    level_limit = max_depth < 2 ? 2 : max_depth;
+    level_limit = max_depth < 3 ? 3 : max_depth;
     if (max_bytes < min_bytes) max_bytes = min_bytes;
+    goal = rng.between(min_bytes, max_bytes);
 
     put("<?xml version=\"1.0\" encoding=\"UTF-8\"?>");
     if (rng.chance(30)) put("\n<!-- generated payment message -->");
-    void'(open("Document", {" xmlns=\"urn:iso:std:iso:20022:tech:xsd:", schemas[kind], "\""}));
-    void'(open(kinds[kind]));
-    group_header(rng.between(1, 9));
-    if (kind == 2 && open("Stmt")) begin
-      leaf("Id", {"STMT", digits(6)});
-      if (open("Bal")) begin
-        leaf("Amt", amount(), currency());
-        leaf("CdtDbtInd", "CRDT");
+    if (kind == 5) begin
+      void'(open(
+          kinds[kind],
+          {
+            " xmlns=\"http://www.fpml.org/FpML-5/confirmation\"", attribute("fpmlVersion", "5-12")
+          }
+      ));
+      if (open("header")) begin
+        leaf("messageId", {"CONF", digits(8)}, attribute("messageIdScheme", "msg-id"));
+        leaf("sentBy", bic(), attribute("messageAddressScheme", "BIC"));
+        leaf("sendTo", bic(), attribute("messageAddressScheme", "BIC"));
+        leaf("creationTimestamp", {date(), "T08:00:00Z"});
         close();
       end
-      close();
+      leaf("isCorrection", "false");
+      leaf("correlationId", {"CORR", digits(6)}, attribute("correlationIdScheme", "corr-id"));
+      leaf("sequenceNumber", "1");
+
+      // Room for the two party blocks written after the trades
+      reserve = 400;
+    end else begin
+      void'(open("Document", {" xmlns=\"urn:iso:std:iso:20022:tech:xsd:", schemas[kind], "\""}));
+      void'(open(kinds[kind]));
+      group_header(rng.between(1, 9));
+      if (kind == 4 && open("OrgnlGrpInfAndSts")) begin
+        leaf("OrgnlMsgId", {"MSG", digits(10)});
+        leaf("OrgnlMsgNmId", "pacs.008.001.08");
+        leaf("GrpSts", rng.chance(80) ? "PART" : "ACCP");
+        close();
+      end
+      if (kind == 2 && open("Stmt")) begin
+        leaf("Id", {"STMT", digits(6)});
+        leaf("ElctrncSeqNb", $sformatf("%0d", rng.between(1, 400)));
+        if (open("Acct")) begin
+          if (open("Id")) begin
+            leaf("IBAN", {"CH", digits(19)});
+            close();
+          end
+          leaf("Ccy", currency_code());
+          close();
+        end
+        for (int b = 0; b < 2; b++) begin
+          if (open("Bal")) begin
+            if (open("Tp")) begin
+              if (open("CdOrPrtry")) begin
+                leaf("Cd", b == 0 ? "OPBD" : "CLBD");
+                close();
+              end
+              close();
+            end
+            leaf("Amt", amount(), currency());
+            leaf("CdtDbtInd", "CRDT");
+            if (open("Dt")) begin
+              leaf("Dt", date());
+              close();
+            end
+            close();
+          end
+        end
+      end
     end
 
-    // Bytes of the closing lines written at the end
-    tail = kinds[kind].len() + 19;
-
     // Add items while they fit under the ceiling
-    while (out.size() + tail < min_bytes || items == 0) begin
+    while (out.size() + tail_bytes() + reserve < goal || items == 0) begin
       int mark = out.size();
       payment_item(kind);
       items++;
       if (out.size() == mark) break;
-      if (out.size() + tail > max_bytes) begin
+      if (out.size() + tail_bytes() + reserve > max_bytes && items > 1) begin
         while (out.size() > mark) void'(out.pop_back());
         break;
       end
     end
+    if (kind == 5) begin
+      while (open_names.size() > 1) close();
+      fpml_parties();
+    end
 
     // Pad up to the floor with a comment
-    if (out.size() + tail < min_bytes) begin
-      int gap = min_bytes - out.size() - tail;
+    if (out.size() + tail_bytes() < min_bytes) begin
+      int gap = min_bytes - out.size() - tail_bytes();
       if (gap >= 8) begin
         put("<!--");
         repeat (gap - 7) put(" ");
         put("-->");
       end else repeat (gap) put(" ");
     end
-    put({"\n  </", kinds[kind], ">\n</Document>\n"});
-    open_names.delete();
+    close_all();
     return out;
   endfunction
 

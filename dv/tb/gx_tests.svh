@@ -172,30 +172,170 @@ class gx_tests;
   task payment();
     int doc_count = arg("GX_DOCS", 96);
     int query_count = arg("GX_QUERIES", env.sizes.queries);
+    int bytes_per_cycle = env.small_build ? 1 : 4;
     real target_rate = env.small_build ? 0.9 : 2.5;
     real rate;
     gx_bytes_t docs[$];
+    gx_doc_item items[$];
     gx_query queries[$];
-    for (int i = 0; i < doc_count; i++) docs.push_back(env.docgen.payment_doc(2048, 8192, 12));
-    // Ask for // on 6% of the steps, about a quarter of the queries, and a predicate wherever
-    // the corpus has an attribute to test, because its documents carry few attributes
-    env.querygen.from_docs(docs, query_count, 6, 100, 10, queries);
-    print_shares(queries);
+
+    // Generate and describe the corpus
+    begin
+      int smallest = 1 << 30;
+      int largest = 0;
+      int deepest = 0;
+      int elements = 0;
+      int attributes = 0;
+      int with_attribute = 0;
+      int comments = 0;
+      int cdata = 0;
+      int references = 0;
+      longint total = 0;
+      for (int i = 0; i < doc_count; i++) begin
+        gx_bytes_t  doc = env.docgen.payment_doc(2048, 8192, 12);
+        gx_doc_scan scan = new();
+        scan.scan(doc);
+        docs.push_back(doc);
+        total += longint'(doc.size());
+        if (doc.size() < smallest) smallest = doc.size();
+        if (doc.size() > largest) largest = doc.size();
+        if (scan.max_level() > deepest) deepest = scan.max_level();
+        elements += scan.elems.size();
+        foreach (scan.elems[k]) begin
+          attributes += scan.elems[k].attr_names.size();
+          if (scan.elems[k].attr_names.size() > 0) with_attribute++;
+        end
+        for (int k = 0; k + 3 < doc.size(); k++) begin
+          if (doc[k] == "<" && doc[k+1] == "!" && doc[k+2] == "-") comments++;
+          if (doc[k] == "<" && doc[k+1] == "!" && doc[k+2] == "[") cdata++;
+          if (doc[k] == "&" && doc[k+1] != " ") references++;
+        end
+      end
+      $display("corpus: %0d documents, %0d bytes, %0d to %0d bytes each, depth up to %0d",
+               docs.size(), total, smallest, largest, deepest);
+      $display(
+          "corpus: %0d elements, %0d with attributes, %0d attributes, %0d comments, %0d CDATA sections, %0d references",
+          elements, with_attribute, attributes, comments, cdata, references);
+      if (smallest < 2048 || largest > 8192 || deepest > 12)
+        env.scoreboard.note_failure($sformatf(
+                                    "corpus outside 2 to 8 KB or deeper than 12: %0d to %0d bytes, depth %0d",
+                                    smallest,
+                                    largest,
+                                    deepest
+                                    ));
+    end
+
+    // Draw the set and check its shares of // and predicates
+    env.querygen.from_docs(docs, query_count, 25, 20, 10, queries);
+    begin
+      int with_desc = 0;
+      int with_pred = 0;
+      int with_both = 0;
+      int absent = 0;
+      int want_desc = (query_count * 25 + 50) / 100;
+      int want_pred = (query_count * 20 + 50) / 100;
+      foreach (queries[i]) begin
+        bit desc = 0;
+        bit pred = 0;
+        foreach (queries[i].steps[s]) begin
+          desc |= queries[i].steps[s].desc;
+          pred |= queries[i].steps[s].has_pred;
+        end
+        with_desc += desc;
+        with_pred += pred;
+        with_both += desc && pred;
+        absent += env.querygen.source_doc[i] == -1;
+      end
+      print_shares(queries);
+      $display("query set: %.2f%% with //, %.2f%% with a predicate, %0d with both",
+               100.0 * with_desc / queries.size(), 100.0 * with_pred / queries.size(), with_both);
+      $display("query set: %0d queries carry a name that no document holds", absent);
+      if (with_desc != want_desc || with_pred != want_pred)
+        env.scoreboard.note_failure($sformatf(
+                                    "query shares %0d with // and %0d with a predicate, %0d and %0d asked",
+                                    with_desc,
+                                    with_pred,
+                                    want_desc,
+                                    want_pred
+                                    ));
+    end
     env.load_queries(queries);
+
+    // Walk the corpus through the loaded image for the step figures
+    begin
+      int size_count[8];
+      string size_label[8] = '{"1", "2-3", "4-7", "8-15", "16-31", "32-63", "64-127", "128+"};
+      longint steps = 0;
+      longint states = 0;
+      int largest_set = 0;
+      env.image.probes = 0;
+      env.image.probe_buckets = 0;
+      foreach (size_count[b]) size_count[b] = 0;
+      foreach (docs[d]) begin
+        gx_tag_event tags[$];
+        gx_state_set open_sets[$];
+        gx_state_set top = new();
+        top.states.push_back(env.image.start_state);
+        open_sets.push_back(top);
+        env.image.reader.read(docs[d], tags);
+        foreach (tags[i]) begin
+          if (tags[i].is_end) begin
+            if (open_sets.size() > 1) void'(open_sets.pop_back());
+          end else begin
+            gx_state_set next = new();
+            bit satisfied[int];
+            int parent_size = open_sets[$].states.size();
+            int bucket = 0;
+            foreach (tags[i].attr_names[a])
+            env.image.lookup_pred(env.image.resolve(tags[i].attr_names[a]), tags[i].attr_values[a],
+                                  satisfied);
+            void'(env.image.step(
+                open_sets[$].states, env.image.resolve(tags[i].name), satisfied, next.states
+            ));
+            while (bucket < 7 && parent_size >= (2 << bucket)) bucket++;
+            size_count[bucket]++;
+            steps++;
+            states += longint'(parent_size);
+            if (parent_size > largest_set) largest_set = parent_size;
+            if (!tags[i].empty) open_sets.push_back(next);
+          end
+        end
+      end
+      $display("active set: %0d start tags, %.2f states per step on average, largest %0d", steps,
+               steps > 0 ? real'(states) / real'(steps) : 0.0, largest_set);
+      foreach (size_count[b])
+      if (size_count[b] > 0)
+        $display("  active set of %s states: %0d steps", size_label[b], size_count[b]);
+      $display(
+          "lookups: %0d probes and %0d buckets over %0d active states, %.3f probes and %.3f buckets per state",
+          env.image.probes, env.image.probe_buckets, states,
+          states > 0 ? real'(env.image.probes) / real'(states) : 0.0,
+          states > 0 ? real'(env.image.probe_buckets) / real'(states) : 0.0);
+    end
+
+    // Stream the corpus with no backpressure
     env.driver.set_stimulus(0, 0, 0, 0);
     env.monitor.backpressure_percent = 0;
     env.driver.clear_figures();
     env.scoreboard.clear_figures();
-    foreach (docs[i]) void'(env.send(docs[i], $sformatf("payment %0d", i)));
+    foreach (docs[i]) items.push_back(env.send(docs[i], $sformatf("payment %0d", i)));
     env.wait_results();
 
     rate = real'(env.driver.bytes_sent) / real'(env.driver.last_cycle - env.driver.first_cycle + 1);
     $display("throughput: %0d bytes in %0d cycles, %.3f bytes per cycle (target %.1f)",
              env.driver.bytes_sent, env.driver.last_cycle - env.driver.first_cycle + 1, rate,
              target_rate);
-    $display("matches: %0d query IDs over %0d input bytes, %.4f per byte",
-             env.scoreboard.match_count, env.scoreboard.match_bytes,
-             real'(env.scoreboard.match_count) / real'(env.scoreboard.match_bytes));
+    begin
+      int dense = 0;
+      foreach (items[i])
+      if (items[i].expected.ids.size() > 2 * ((items[i].bytes.size() + bytes_per_cycle - 1) /
+                                                bytes_per_cycle))
+        dense++;
+      $display("matches: %0d query IDs over %0d input bytes, %.4f per byte",
+               env.scoreboard.match_count, env.scoreboard.match_bytes,
+               real'(env.scoreboard.match_count) / real'(env.scoreboard.match_bytes));
+      $display("matches: %0d documents with more IDs than two per input cycle", dense);
+    end
     env.scoreboard.print_latency(48);
     if (rate < target_rate)
       env.scoreboard.note_failure($sformatf(
