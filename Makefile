@@ -48,6 +48,7 @@ elab:
 synth:
 	$(SYNTH_CMD) large gx_xpf $(BUILD_DIR)/synth
 	$(SYNTH_CMD) large gx_lex $(BUILD_DIR)/synth
+	python3 syn/report_synth.py
 
 # Planted one-line faults, each run against the test named in its row
 mutants:
