@@ -63,7 +63,11 @@ module gx_ing (
   localparam [1:0] VERDICT_CHAR = 2'd2;
   localparam [1:0] VERDICT_DOCLEN = 2'd3;
   localparam [GX_OFF_W-1:0] GX_LEN_SAT = {GX_OFF_W{1'b1}};
-  localparam [QUEUE_CNT_W-1:0] QUEUE_READY_MAX = QUEUE_BYTES - BEAT_BYTES;
+
+  // Hold the small build's queue fill low. Its lexer takes one byte a cycle, so bytes
+  // queued past what covers the ready loop only delay the document end. The beat in
+  // flight counts with its kept bytes, so beats with tkeep holes still keep up.
+  localparam [QUEUE_CNT_W-1:0] QUEUE_READY_MAX = (GX_W > 1) ? 5'd12 : 5'd2;
 
   // Register the beat
   reg                      gx_ing_beat_valid_s1;
@@ -305,7 +309,7 @@ module gx_ing (
 
   // Restart the numbering after any last group, since a marked one is dropped anyway
   wire gx_ing_doc_reset = gx_ing_pop & (gx_ing_send_end | gx_ing_last_group);
-  wire [QUEUE_CNT_W-1:0] gx_ing_inflight = gx_ing_accept ? BEAT_BYTES[QUEUE_CNT_W-1:0] :
+  wire [QUEUE_CNT_W-1:0] gx_ing_inflight = gx_ing_accept ? {2'b00, gx_ing_keep_count} :
                                            {QUEUE_CNT_W{1'b0}};
 
   reg [8*QUEUE_BYTES-1:0] gx_ing_queue_next;

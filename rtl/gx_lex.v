@@ -75,10 +75,12 @@ module gx_lex (
   reg gx_lex_fifo_tail_q;
   reg [1:0] gx_lex_fifo_cnt_q;
 
-  wire gx_lex_push = gx_ing_grp_valid & gx_lex_grp_ready;
+  // Send a group straight to S1 when the queue is empty, so it only fills behind a stall
+  wire gx_lex_take = gx_ing_grp_valid & gx_lex_grp_ready;
   wire gx_lex_front;
   wire gx_lex_adv;
   wire gx_lex_fifo_valid = gx_lex_fifo_cnt_q != 2'd0;
+  wire gx_lex_push = gx_lex_take & (gx_lex_fifo_valid | !gx_lex_front);
   wire gx_lex_pop = gx_lex_front & gx_lex_fifo_valid;
   wire [1:0] gx_lex_fifo_cnt_next = gx_lex_fifo_cnt_q + {1'b0, gx_lex_push} - {1'b0, gx_lex_pop};
   wire [SIDE_W-1:0] gx_lex_in_side = {
@@ -90,7 +92,11 @@ module gx_lex (
     gx_ing_grp_off,
     gx_ing_grp_count
   };
-  wire [SIDE_W-1:0] gx_lex_head_side = gx_lex_fifo_side_q[gx_lex_fifo_head_q];
+  wire [SIDE_W-1:0] gx_lex_head_side = gx_lex_fifo_valid ? gx_lex_fifo_side_q[gx_lex_fifo_head_q] :
+                                        gx_lex_in_side;
+  wire [8*GX_W-1:0] gx_lex_head_data = gx_lex_fifo_valid ? gx_lex_fifo_data_q[gx_lex_fifo_head_q] :
+                                       gx_ing_grp_data;
+  wire gx_lex_head_valid = gx_lex_fifo_valid | gx_lex_take;
 
   always @(posedge clk) begin
     if (gx_lex_push) begin
@@ -117,6 +123,7 @@ module gx_lex (
   wire gx_lex_valid_s1;
   wire gx_lex_valid_s2a;
   wire gx_lex_valid_s2;
+  wire gx_lex_valid_loop;
   wire gx_lex_valid_s3;
   wire [8*GX_W-1:0] gx_lex_data_s3;
   wire [SIDE_W-1:0] gx_lex_side_s3;
@@ -132,8 +139,8 @@ module gx_lex (
       .rst_n                 (rst_n),
       .gx_lex_scan_front     (gx_lex_front),
       .gx_lex_scan_adv       (gx_lex_adv),
-      .gx_lex_scan_in_valid  (gx_lex_fifo_valid),
-      .gx_lex_scan_in_data   (gx_lex_fifo_data_q[gx_lex_fifo_head_q]),
+      .gx_lex_scan_in_valid  (gx_lex_head_valid),
+      .gx_lex_scan_in_data   (gx_lex_head_data),
       .gx_lex_scan_in_count  (gx_lex_head_side[2:0]),
       .gx_lex_scan_in_end    (gx_lex_head_side[28]),
       .gx_lex_scan_in_side   (gx_lex_head_side),
@@ -146,7 +153,8 @@ module gx_lex (
       .gx_lex_scan_starts_now(gx_lex_starts_now),
       .gx_lex_scan_valid_s1  (gx_lex_valid_s1),
       .gx_lex_scan_valid_s2a (gx_lex_valid_s2a),
-      .gx_lex_scan_valid_s2  (gx_lex_valid_s2)
+      .gx_lex_scan_valid_s2  (gx_lex_valid_s2),
+      .gx_lex_scan_valid_loop(gx_lex_valid_loop)
   );
 
   // Decode the bytes and track the context
@@ -255,7 +263,7 @@ module gx_lex (
   reg [CREDIT_W-1:0] gx_lex_credits_q;
   reg [CREDIT_W-1:0] gx_lex_reserved_q;
   wire [CREDIT_W-1:0] gx_lex_avail = gx_lex_credits_q - gx_lex_reserved_q;
-  wire gx_lex_credit_ok = !gx_lex_valid_s2 | (gx_lex_avail >= GROUP_STARTS_MAX);
+  wire gx_lex_credit_ok = !gx_lex_valid_loop | (gx_lex_avail >= GROUP_STARTS_MAX);
   wire [1:0] gx_lex_returns = {1'b0, gx_sym_credit_ret} + {1'b0, gx_prd_credit_ret} +
                               {1'b0, gx_nfa_credit_ret};
   wire [1:0] gx_lex_reserve = gx_lex_front ? gx_lex_starts_now : 2'd0;
@@ -278,7 +286,7 @@ module gx_lex (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gx_lex_doc_open_q <= 1'b0;
-    end else if (gx_lex_pop) begin
+    end else if (gx_lex_front && gx_lex_head_valid) begin
       gx_lex_doc_open_q <= !gx_lex_head_side[28];
     end
   end

@@ -20,7 +20,8 @@ module gx_lex_scan #(
     gx_lex_scan_starts_now,
     gx_lex_scan_valid_s1,
     gx_lex_scan_valid_s2a,
-    gx_lex_scan_valid_s2
+    gx_lex_scan_valid_s2,
+    gx_lex_scan_valid_loop
 );
 
   // The shared file holds the sizes of every unit, most of them unused here
@@ -53,6 +54,7 @@ module gx_lex_scan #(
   output reg gx_lex_scan_valid_s1;
   output reg gx_lex_scan_valid_s2a;
   output reg gx_lex_scan_valid_s2;
+  output wire gx_lex_scan_valid_loop;
 
   // Build one state map per byte, independent of the current state
   wire [ MAP_W-1:0] gx_lex_scan_step_map[0:GX_W-1];
@@ -114,18 +116,21 @@ module gx_lex_scan #(
   end
 
   // Compose the maps as a prefix tree, one level a stage. Each map selects in one
-  // composition only, to keep the fan-out of the select bits down.
-  reg [MAP_W-1:0] gx_lex_scan_level_s2a[0:GX_W-1];
-  reg [8*GX_W-1:0] gx_lex_scan_data_s2a;
-  reg gx_lex_scan_end_s2a;
-  reg [SIDE_W-1:0] gx_lex_scan_side_s2a;
+  // composition only, to keep the fan-out of the select bits down. A one-byte group needs
+  // no composition, so the small build feeds the S1 map straight to the loop.
   reg [MAP_W-1:0] gx_lex_scan_prefix_s2[0:GX_W-1];
   reg [8*GX_W-1:0] gx_lex_scan_data_s2;
   reg gx_lex_scan_end_s2;
   reg [SIDE_W-1:0] gx_lex_scan_side_s2;
+  reg gx_lex_scan_loop_valid;
 
   generate
     if (GX_W == 4) begin : g_prefix4
+      reg [MAP_W-1:0] gx_lex_scan_level_s2a[0:GX_W-1];
+      reg [8*GX_W-1:0] gx_lex_scan_data_s2a;
+      reg gx_lex_scan_end_s2a;
+      reg [SIDE_W-1:0] gx_lex_scan_side_s2a;
+
       always @(posedge clk) begin
         if (gx_lex_scan_front) begin
           gx_lex_scan_level_s2a[0] <= gx_lex_scan_map_s1[0];
@@ -136,30 +141,42 @@ module gx_lex_scan #(
           gx_lex_scan_prefix_s2[1] <= gx_lex_scan_level_s2a[1];
           gx_lex_scan_prefix_s2[2] <= compose(gx_lex_scan_level_s2a[2], gx_lex_scan_level_s2a[0]);
           gx_lex_scan_prefix_s2[3] <= compose(gx_lex_scan_level_s2a[3], gx_lex_scan_level_s2a[1]);
+          gx_lex_scan_data_s2a <= gx_lex_scan_data_s1;
+          gx_lex_scan_end_s2a <= gx_lex_scan_end_s1;
+          gx_lex_scan_side_s2a <= gx_lex_scan_side_s1;
+          gx_lex_scan_data_s2 <= gx_lex_scan_data_s2a;
+          gx_lex_scan_end_s2 <= gx_lex_scan_end_s2a;
+          gx_lex_scan_side_s2 <= gx_lex_scan_side_s2a;
         end
       end
-    end else begin : g_prefix1
-      always @(posedge clk) begin
-        if (gx_lex_scan_front) begin
-          gx_lex_scan_level_s2a[0] <= gx_lex_scan_map_s1[0];
-          gx_lex_scan_prefix_s2[0] <= gx_lex_scan_level_s2a[0];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          gx_lex_scan_valid_s2a <= 1'b0;
+          gx_lex_scan_valid_s2  <= 1'b0;
+        end else if (gx_lex_scan_front) begin
+          gx_lex_scan_valid_s2a <= gx_lex_scan_valid_s1;
+          gx_lex_scan_valid_s2  <= gx_lex_scan_valid_s2a;
         end
+      end
+
+      always @(*) gx_lex_scan_loop_valid = gx_lex_scan_valid_s2;
+    end else begin : g_prefix1
+      always @(*) begin
+        gx_lex_scan_prefix_s2[0] = gx_lex_scan_map_s1[0];
+        gx_lex_scan_data_s2      = gx_lex_scan_data_s1;
+        gx_lex_scan_end_s2       = gx_lex_scan_end_s1;
+        gx_lex_scan_side_s2      = gx_lex_scan_side_s1;
+        gx_lex_scan_valid_s2a    = 1'b0;
+        gx_lex_scan_valid_s2     = 1'b0;
+        gx_lex_scan_loop_valid   = gx_lex_scan_valid_s1;
       end
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (gx_lex_scan_front) begin
-      gx_lex_scan_data_s2a <= gx_lex_scan_data_s1;
-      gx_lex_scan_end_s2a  <= gx_lex_scan_end_s1;
-      gx_lex_scan_side_s2a <= gx_lex_scan_side_s1;
-      gx_lex_scan_data_s2  <= gx_lex_scan_data_s2a;
-      gx_lex_scan_end_s2   <= gx_lex_scan_end_s2a;
-      gx_lex_scan_side_s2  <= gx_lex_scan_side_s2a;
-    end
-  end
-
   // Apply the composed maps to the current state
+  assign gx_lex_scan_valid_loop = gx_lex_scan_loop_valid;
+
   reg [STATE_W-1:0] gx_lex_scan_state_q;
   reg [STATE_W*GX_W-1:0] gx_lex_scan_before;
   reg [1:0] gx_lex_scan_starts;
@@ -184,7 +201,7 @@ module gx_lex_scan #(
     end
   end
 
-  assign gx_lex_scan_starts_now = gx_lex_scan_valid_s2 ? gx_lex_scan_starts : 2'd0;
+  assign gx_lex_scan_starts_now = gx_lex_scan_loop_valid ? gx_lex_scan_starts : 2'd0;
 
   wire [STATE_W-1:0] gx_lex_scan_after =
       gx_lex_scan_prefix_s2[GX_W-1][STATE_W*gx_lex_scan_state_q+:STATE_W];
@@ -192,19 +209,15 @@ module gx_lex_scan #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gx_lex_scan_valid_s1  <= 1'b0;
-      gx_lex_scan_valid_s2a <= 1'b0;
-      gx_lex_scan_valid_s2  <= 1'b0;
       gx_lex_scan_valid_s3  <= 1'b0;
       gx_lex_scan_state_q   <= ST_TEXT;
       gx_lex_scan_starts_s3 <= 2'd0;
     end else begin
       if (gx_lex_scan_front) begin
         gx_lex_scan_valid_s1  <= gx_lex_scan_in_valid;
-        gx_lex_scan_valid_s2a <= gx_lex_scan_valid_s1;
-        gx_lex_scan_valid_s2  <= gx_lex_scan_valid_s2a;
-        gx_lex_scan_valid_s3  <= gx_lex_scan_valid_s2;
+        gx_lex_scan_valid_s3  <= gx_lex_scan_loop_valid;
         gx_lex_scan_starts_s3 <= gx_lex_scan_starts_now;
-        if (gx_lex_scan_valid_s2) begin
+        if (gx_lex_scan_loop_valid) begin
           gx_lex_scan_state_q <= gx_lex_scan_end_s2 ? ST_TEXT : gx_lex_scan_after;
         end
       end else if (gx_lex_scan_adv) begin

@@ -478,7 +478,9 @@ module gx_prd (
     if (gx_prd_v2_valid_q) gx_prd_v2_hit_pred_q <= gx_prd_v2_hit_pred;
   end
 
-  // Move the slot pointers
+  // Move the slot pointers. An item without a probe is marked filtered at issue, so it
+  // reaches Q in the next cycle instead of after H2. Its own H2 write comes before the
+  // slot can be freed and reused, and writes the same empty mask.
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -493,6 +495,7 @@ module gx_prd (
         gx_prd_slot_filt_q[gx_prd_wr_idx] <= 1'b0;
       end
       if (gx_prd_iss_fire) gx_prd_iss_ptr_q <= gx_prd_iss_ptr_q + 1'b1;
+      if (gx_prd_iss_fire && !gx_prd_iss_probe) gx_prd_slot_filt_q[gx_prd_iss_idx] <= 1'b1;
       if (gx_prd_h2_valid_q) gx_prd_slot_filt_q[gx_prd_h2_slot_q] <= 1'b1;
       if (gx_prd_seq_fire && gx_prd_seq_last) gx_prd_seq_ptr_q <= gx_prd_seq_ptr_q + 1'b1;
       if (gx_prd_v2_done) gx_prd_free_ptr_q <= gx_prd_free_ptr_q + 1'b1;
@@ -512,6 +515,9 @@ module gx_prd (
       gx_prd_slot_off_q[gx_prd_wr_idx] <= gx_prd_dec_off_q;
       gx_prd_slot_status_q[gx_prd_wr_idx] <= gx_prd_dec_status_q;
       gx_prd_slot_code_q[gx_prd_wr_idx] <= gx_prd_dec_code_q;
+    end
+    if (gx_prd_iss_fire && !gx_prd_iss_probe) begin
+      gx_prd_slot_cand_q[gx_prd_iss_idx] <= {GX_PRD_CAND_N{1'b0}};
     end
     if (gx_prd_seq_fire) gx_prd_slot_cand_q[gx_prd_seq_idx] <= gx_prd_seq_rest;
     if (gx_prd_h2_valid_q) begin
@@ -546,7 +552,14 @@ module gx_prd (
   reg [1:0] gx_prd_te_status_q;
   reg [3:0] gx_prd_te_code_q;
 
-  wire gx_prd_te_load = gx_prd_out_avail && (!gx_prd_te_valid_q || gx_nfa_te_ready);
+  wire gx_prd_te_open = !gx_prd_te_valid_q || gx_nfa_te_ready;
+  wire gx_prd_te_load = gx_prd_out_avail && gx_prd_te_open;
+
+  // Send a tag event straight to the output register when nothing is queued ahead of it. A
+  // START waits while PRED items of its tag sit uncommitted, and PRED items always queue.
+  wire gx_prd_out_bypass = gx_prd_v2_done && gx_prd_te_open && !gx_prd_out_avail &&
+      (gx_prd_v2_kind != GX_TE_PRED) &&
+      (gx_prd_v2_rollback || (gx_prd_out_wr_q == gx_prd_out_commit_q));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -558,7 +571,8 @@ module gx_prd (
         gx_prd_out_wr_q <= gx_prd_out_at + 1'b1;
         if (gx_prd_v2_kind != GX_TE_PRED) gx_prd_out_commit_q <= gx_prd_out_at + 1'b1;
       end
-      if (gx_prd_te_load) gx_prd_out_rd_q <= gx_prd_out_rd_q + 1'b1;
+      if (gx_prd_out_bypass) gx_prd_out_rd_q <= gx_prd_out_at + 1'b1;
+      else if (gx_prd_te_load) gx_prd_out_rd_q <= gx_prd_out_rd_q + 1'b1;
     end
   end
 
@@ -579,14 +593,21 @@ module gx_prd (
     if (!rst_n) begin
       gx_prd_te_valid_q <= 1'b0;
       gx_prd_te_kind_q  <= 3'd0;
-    end else if (!gx_prd_te_valid_q || gx_nfa_te_ready) begin
-      gx_prd_te_valid_q <= gx_prd_out_avail;
-      if (gx_prd_out_avail) gx_prd_te_kind_q <= gx_prd_out_kind_q[gx_prd_out_rd_idx];
+    end else if (gx_prd_te_open) begin
+      gx_prd_te_valid_q <= gx_prd_out_avail || gx_prd_out_bypass;
+      if (gx_prd_out_bypass) gx_prd_te_kind_q <= gx_prd_v2_kind;
+      else if (gx_prd_out_avail) gx_prd_te_kind_q <= gx_prd_out_kind_q[gx_prd_out_rd_idx];
     end
   end
 
   always @(posedge clk) begin
-    if (gx_prd_te_load) begin
+    if (gx_prd_out_bypass) begin
+      gx_prd_te_sym_q <= gx_prd_v2_sym;
+      gx_prd_te_empty_q <= gx_prd_slot_empty_q[gx_prd_v2_slot_q];
+      gx_prd_te_off_q <= gx_prd_slot_off_q[gx_prd_v2_slot_q];
+      gx_prd_te_status_q <= gx_prd_slot_status_q[gx_prd_v2_slot_q];
+      gx_prd_te_code_q <= gx_prd_slot_code_q[gx_prd_v2_slot_q];
+    end else if (gx_prd_te_load) begin
       gx_prd_te_sym_q <= gx_prd_out_sym_q[gx_prd_out_rd_idx];
       gx_prd_te_empty_q <= gx_prd_out_empty_q[gx_prd_out_rd_idx];
       gx_prd_te_off_q <= gx_prd_out_off_q[gx_prd_out_rd_idx];

@@ -39,9 +39,16 @@ kept in registers, so the pop decision, which fans out to the whole group
 register, starts two gates from a flop. The byte queue is a 16-byte register
 file, so the unit has no memories.
 
-``s_axis_tready`` comes from a register that is set only when the queue will
-still have room for a whole beat after the beat that may be in flight
-(queue count plus four in flight at most 12). It is low during reset. The
+``s_axis_tready`` comes from a register that is set only when the queue count
+plus the kept bytes of the beat that may be in flight is at most a fill limit.
+The limit is 12 in the large build, so the queue still has room for a whole
+beat after the one in flight. In the small build it is 2, because the lexer
+takes one byte a cycle and every byte queued beyond what covers the two-cycle
+ready loop only delays the document end. With full beats the queue then holds
+at most six bytes and is never empty while the document has bytes at the
+input, so the end group leaves three to six cycles after the ``tlast`` beat is
+accepted. The 16-byte register file is kept in both builds. The tready
+register is low during reset. The
 first beat of a document is accepted only while ``gx_csr_accepting`` is high.
 Once a document has started, beats are taken until its ``tlast``
 whatever ``gx_csr_accepting`` does.

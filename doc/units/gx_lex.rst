@@ -26,7 +26,9 @@ Pipeline
      - Work
    * - Queue
      - ``gx_lex``
-     - Two-entry group queue behind the registered ``gx_lex_grp_ready``
+     - Two-entry group queue behind the registered ``gx_lex_grp_ready``. A
+       group that arrives while the queue is empty and S1 can advance goes
+       straight to S1
    * - S1 map
      - ``gx_lex_scan``
      - Every byte is classified and its 64-entry next-state map is built, one
@@ -34,13 +36,13 @@ Pipeline
        themselves
    * - S2a prefix
      - ``gx_lex_scan``
-     - First level of the prefix tree: M1 after M0, M2 after M1 and M3 after
-       M2 (M0 passes)
+     - Large build only. First level of the prefix tree: M1 after M0, M2
+       after M1 and M3 after M2 (M0 passes)
    * - S2 prefix
      - ``gx_lex_scan``
-     - Second level: M2M1 after M0 and M3M2 after M1M0. Each map drives the
-       select of one composition only, which halves the fan-out of the select
-       bits compared with the usual tree
+     - Large build only. Second level: M2M1 after M0 and M3M2 after M1M0.
+       Each map drives the select of one composition only, which halves the
+       fan-out of the select bits compared with the usual tree
    * - S3 state
      - ``gx_lex_scan``
      - The loop: one 64-to-1 multiplexer by the current state gives the state
@@ -71,6 +73,11 @@ Pipeline
    * - Output
      - ``gx_lex_tok``
      - The token register, loaded from the event buffer one token a cycle
+
+A one-byte group needs no composition, so the small build has no S2a and S2
+and applies the S1 map in S3 directly. The credit check then looks at S1,
+the stage in front of S3. With ``gx_sym`` ready, the ``DOC_END`` token of the
+small build is taken seven to eight cycles after its end group.
 
 The state map has 64 entries of six bits. The encoding holds 39 markup states
 and six reference states in each of three contexts (character data, a value
@@ -108,7 +115,8 @@ run that continues into the next group), then an exception and a document
 end. When it yields more than one, the event buffer holds it and drains one
 token a cycle while the pipeline stands. The queue in front of S1 absorbs the
 group that arrives in the cycle after the stall begins, so the ready to
-``gx_ing`` comes from a register.
+``gx_ing`` comes from a register. Note that the bypass adds a two-to-one
+multiplexer between the ``gx_ing`` group register and the S1 step logic.
 
 On the payment-shaped documents of the unit testbench the lexer ran at 3.9
 bytes a cycle in the large build and 1.0 in the small one, with the stream

@@ -67,7 +67,12 @@ bits and event fields until the compare frees it, so only the slot index
 travels down the pipeline. Four pointers walk the queue in order: write (A),
 issue (I), sequence (Q) and free (V2). The filter in H2 writes the candidate
 mask and the eight predicate IDs back into the slot, and Q clears one
-candidate a cycle. An item with no candidate passes Q in one cycle. An item
+candidate a cycle. An item with no candidate passes Q in one cycle. An item that reads no hash
+bucket (an event, or a value that is not looked up) is marked filtered with
+an empty mask as it issues, so it can pass Q in the next cycle instead of
+waiting for H2. It still overtakes nothing, because Q walks the slots in
+order. Its own H2 write follows before V2 can free the slot and writes the
+same empty mask. An item
 with several candidates keeps the first full match and ignores the rest, so
 each attribute yields at most one ``PRED``.
 
@@ -81,6 +86,12 @@ commit pointer, which drops any ``PRED`` items of a start tag that never
 closed. Stage I issues an item only while the entries in use plus the items
 in flight are fewer than 64, so V2 never finds the queue full and the
 pipeline needs no stall after I.
+
+When no entry is visible and the output register can load, an event other
+than ``PRED`` leaves V2 straight into the output register and the three
+pointers step past it. A ``START`` does so only when no ``PRED`` item of its
+tag waits uncommitted, while ``EXC`` and ``DOC_END`` may drop such items on
+the way.
 
 Memories
 --------
@@ -110,7 +121,9 @@ every cycle. Only a collision with several candidates adds a cycle for each
 candidate after the first. The unit testbench drives 100 start tags of the
 form ``<Amt Ccy="EUR"/>`` back to back, and then 100 with a second attribute,
 and measures no stall cycle at the input in either build. ``DOC_END`` leaves
-10 to 11 cycles after its token is taken when the consumer is always ready.
+10 to 11 cycles after its token is taken when a lookup is just ahead of it
+and the consumer is always ready, and six cycles when no lookup is in
+flight.
 
 Synthesis of the unit alone meets 480 MHz at the slow corner in both builds by
 the layout estimate. The longest path is the four-byte CRC-32C update in
