@@ -507,9 +507,10 @@ writes to an unused or read-only address are ignored. Both answer OKAY.
      - OVERFLOW results with limit ``l``, for ``l`` from 1 to 6
 
 Counters are 32 bits wide and wrap. Writing any value to a counter clears it.
-A result counts when its header word is transferred on the output. When an
-event and a clearing write meet in one cycle, the counter ends at zero and the
-event is lost.
+A result counts when its header word is transferred on the output, and a
+counter read includes every result whose header word was transferred before
+the read address was taken. When an event and a clearing write meet in one
+cycle, the counter ends at zero and the event is lost.
 
 ``READY`` is set once the post-reset sweep is done, and ``DRAINED`` is set in
 the same cycle. ``ACCEPTING`` is set while

@@ -225,6 +225,7 @@ module gx_csr (
   reg gx_csr_accepting_q;
   reg gx_csr_drained_q;
   reg gx_csr_fresh_q;
+  reg gx_csr_rd_wait_q;
   reg [GX_CSR_SETTLE_W-1:0] gx_csr_settle_q;
   reg [GX_STATE_W-1:0] gx_csr_start_state_q;
   reg [GX_STATE_W:0] gx_csr_accept_count_q;
@@ -247,7 +248,8 @@ module gx_csr (
   wire [GX_CSR_WORD_W-1:0] gx_csr_arword = s_axil_araddr[GX_CSR_ADDR_W-1:2];
 
   // Accept a channel while idle and its holding register is free
-  wire gx_csr_slave_idle = gx_csr_ready_q & ~gx_csr_bvalid_q & ~gx_csr_rvalid_q & ~gx_csr_tbl_req_q;
+  wire gx_csr_slave_idle = gx_csr_ready_q & ~gx_csr_bvalid_q & ~gx_csr_rvalid_q & ~gx_csr_tbl_req_q &
+      ~gx_csr_rd_wait_q;
   assign s_axil_awready = gx_csr_slave_idle & ~gx_csr_aw_held_q;
   assign s_axil_wready  = gx_csr_slave_idle & ~gx_csr_w_held_q;
   assign s_axil_arready = gx_csr_slave_idle & ~gx_csr_ar_held_q;
@@ -612,12 +614,19 @@ module gx_csr (
       gx_csr_read_value = gx_csr_tbl_data_q[GX_CSR_DATA_W*gx_csr_ar_word_q[3:0]+:GX_CSR_DATA_W];
   end
 
-  // Answer a read
+  // Answer a read one cycle after it is served, because a counter event takes
+  // two cycles to reach its counter and a read must see every result whose
+  // header left before the read address was taken
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gx_csr_rd_wait_q <= 1'b0;
+    else gx_csr_rd_wait_q <= gx_csr_rd_go;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gx_csr_rvalid_q <= 1'b0;
       gx_csr_rdata_q  <= {GX_CSR_DATA_W{1'b0}};
-    end else if (gx_csr_rd_go) begin
+    end else if (gx_csr_rd_wait_q) begin
       gx_csr_rvalid_q <= 1'b1;
       gx_csr_rdata_q  <= gx_csr_read_value;
     end else if (s_axil_rready) begin
