@@ -8,7 +8,7 @@ JOBS         ?= $(shell nproc)
 TEST_ONLY    ?=
 export SIM_TEMPLATE SIM_RANDOM_STATE
 
-.PHONY: all lint lint-verilator lint-slang test elab synth mutants mutants-draw coverage clean
+.PHONY: all lint lint-verilator lint-slang test elab synth formal mutants mutants-draw coverage clean
 
 all: lint test elab
 
@@ -49,6 +49,10 @@ synth:
 	$(SYNTH_CMD) large gx_xpf $(BUILD_DIR)/synth
 	$(SYNTH_CMD) large gx_lex $(BUILD_DIR)/synth
 	python3 syn/report_synth.py
+
+# Proofs of the properties that simulation misses most easily
+formal:
+	python3 dv/formal/run_formal.py
 
 # Planted one-line faults, each run against the test named in its row
 mutants:

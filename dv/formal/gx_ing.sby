@@ -1,0 +1,30 @@
+[tasks]
+order
+end
+cover
+
+[options]
+~cover: mode bmc
+cover: mode cover
+depth 14
+
+[engines]
+~cover: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -DGX_BUILD_SMALL -I. gx_ing.v gx_ing_props.sv --top gx_ing
+prep -top gx_ing
+flatten
+techmap t:$shiftx
+setundef -anyseq
+order: chformal -remove c:u_gx_ing_props.end_*
+end: chformal -remove c:u_gx_ing_props.order_*
+
+[files]
+../../rtl/include/gx_params.vh
+../../rtl/include/gx_params_small.vh
+../../rtl/include/gx_params_large.vh
+../../rtl/include/gx_defs.vh
+../../rtl/gx_ing.v
+gx_ing_props.sv
