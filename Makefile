@@ -50,6 +50,10 @@ synth:
 	$(SYNTH_CMD) large gx_lex $(BUILD_DIR)/synth
 	python3 syn/report_synth.py
 
+# Line and branch coverage of the RTL under Verilator, and the test plan's cover points
+coverage:
+	python3 dv/coverage/run_coverage.py --jobs $(JOBS)
+
 # Proofs of the properties that simulation misses most easily
 formal:
 	python3 dv/formal/run_formal.py

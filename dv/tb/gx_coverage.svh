@@ -49,9 +49,7 @@ class gx_coverage;
 
   covergroup result_cg;
     status_cp: coverpoint status {
-      bins ok = {GX_OK};
-      bins malformed = {GX_MALFORMED};
-      bins overflow = {GX_OVERFLOW};
+      bins ok = {GX_OK}; bins malformed = {GX_MALFORMED}; bins overflow = {GX_OVERFLOW};
     }
   endgroup
 
@@ -110,19 +108,20 @@ class gx_coverage;
   endgroup
 
   covergroup stall_cg;
-    stream_cp: coverpoint stream {bins input_stream = {InputStream}; bins output_stream = {OutputStream};}
+    stream_cp: coverpoint stream {
+      bins input_stream = {InputStream}; bins output_stream = {OutputStream};
+    }
     length_cp: coverpoint stall_cycles {
-      bins one = {1};
-      bins few = {[2 : 7]};
-      bins many = {[8 : 63]};
-      bins long_stall = {[64 : $]};
+      bins one = {1}; bins few = {[2 : 7]}; bins many = {[8 : 63]}; bins long_stall = {[64 : $]};
     }
     overlap_cp: coverpoint overlapped {bins alone = {0}; bins both_streams = {1};}
     stall_x: cross stream_cp, length_cp;
   endgroup
 
   covergroup reset_cg;
-    input_cp: coverpoint input_state {bins idle = {InputIdle}; bins mid_document = {InputMidDocument};}
+    input_cp: coverpoint input_state {
+      bins idle = {InputIdle}; bins mid_document = {InputMidDocument};
+    }
     output_cp: coverpoint output_state {
       bins idle = {OutputIdle};
       bins results_owed = {OutputResultsOwed};
@@ -143,8 +142,8 @@ class gx_coverage;
     }
   endgroup
 
-  function new(virtual gx_ctl_if ctl, virtual gx_axis_in_if in_vif,
-               virtual gx_axis_out_if out_vif, virtual gx_axil_if axil_vif);
+  function new(virtual gx_ctl_if ctl, virtual gx_axis_in_if in_vif, virtual gx_axis_out_if out_vif,
+               virtual gx_axil_if axil_vif);
     this.ctl = ctl;
     this.in_vif = in_vif;
     this.out_vif = out_vif;
@@ -198,7 +197,7 @@ class gx_coverage;
       doc_bytes = bytes_so_far;
       doc_size_cg.sample();
       bytes_so_far = 0;
-      in_document = 0;
+      in_document  = 0;
       docs_in++;
     end else begin
       in_document = 1;
@@ -209,7 +208,7 @@ class gx_coverage;
     bit [31:0] word = out_vif.tdata;
     if (out_words == 0) begin
       status = word[17:16];
-      code = word[30:18];
+      code   = word[30:18];
       result_cg.sample();
       if (status == GX_MALFORMED) malformed_cg.sample();
       if (status == GX_OVERFLOW) overflow_cg.sample();
@@ -227,8 +226,10 @@ class gx_coverage;
     bit stopping = !value[0] || value[1];
     note_traffic();
     if (running && stopping) begin
-      if (input_state == InputMidDocument) request = value[1] ? DrainMidDocument : DisableMidDocument;
-      else if (output_state != OutputIdle) request = value[1] ? DrainResultsOwed : DisableResultsOwed;
+      if (input_state == InputMidDocument)
+        request = value[1] ? DrainMidDocument : DisableMidDocument;
+      else if (output_state != OutputIdle)
+        request = value[1] ? DrainResultsOwed : DisableResultsOwed;
       else request = value[1] ? DrainIdle : DisableIdle;
       drain_cg.sample();
     end else if (!running && !stopping) begin
@@ -282,7 +283,7 @@ class gx_coverage;
       was_running = 1;
 
       // Measure stalls on both streams
-      in_stalled = in_vif.tvalid === 1'b1 && in_vif.tready !== 1'b1;
+      in_stalled  = in_vif.tvalid === 1'b1 && in_vif.tready !== 1'b1;
       out_stalled = out_vif.tvalid === 1'b1 && out_vif.tready !== 1'b1;
       if (in_stalled) begin
         in_stall++;
