@@ -76,6 +76,8 @@ module gx_nfa (
   localparam AQ_DEPTH = 16;
   localparam OC_DEPTH = 4;
   localparam OC_W = 1 + 1 + GX_OFF_W + 2 * CNT_W + DOC_W;
+  localparam OBS_DEPTH = 8;
+  localparam OBS_IW = 3;
 
   localparam [1:0] BQ_STEP = 2'd0;
   localparam [1:0] BQ_POP = 2'd1;
@@ -613,7 +615,34 @@ module gx_nfa (
   reg [CNT_W-1:0] gx_nfa_obs_count_q;
   reg [CNT_W-1:0] gx_nfa_obs_probes_q;
   reg [USED_W-1:0] gx_nfa_obs_set_q;
+  reg [CNT_W-1:0] gx_nfa_obs_cycles_q;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Stamp each step's first issue, to time it at its resolve
+  reg [CNT_W-1:0] gx_nfa_obs_clock_q;
+  reg [CNT_W-1:0] gx_nfa_obs_stamp_q[0:OBS_DEPTH-1];
+  reg [OBS_IW-1:0] gx_nfa_obs_wr_q;
+  reg [OBS_IW-1:0] gx_nfa_obs_rd_q;
+  wire gx_nfa_obs_start = gx_nfa_is_active_q && !gx_nfa_is_started_q &&
+      (gx_nfa_is_npick != 2'd0 || gx_nfa_is_finish);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_nfa_obs_clock_q <= {CNT_W{1'b0}};
+      gx_nfa_obs_wr_q <= {OBS_IW{1'b0}};
+      gx_nfa_obs_rd_q <= {OBS_IW{1'b0}};
+      gx_nfa_obs_cycles_q <= {CNT_W{1'b0}};
+    end else begin
+      gx_nfa_obs_clock_q <= gx_nfa_obs_clock_q + 1'b1;
+      if (gx_nfa_obs_start) gx_nfa_obs_wr_q <= gx_nfa_obs_wr_q + 1'b1;
+      if (gx_nfa_resolve) begin
+        gx_nfa_obs_rd_q <= gx_nfa_obs_rd_q + 1'b1;
+        gx_nfa_obs_cycles_q <= gx_nfa_obs_clock_q - gx_nfa_obs_stamp_q[gx_nfa_obs_rd_q];
+      end
+    end
+  end
+  always @(posedge clk) begin
+    if (gx_nfa_obs_start) gx_nfa_obs_stamp_q[gx_nfa_obs_wr_q] <= gx_nfa_obs_clock_q;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -901,8 +930,7 @@ module gx_nfa (
         gx_nfa_st_count_q[gx_nfa_is_parity_q] <= gx_nfa_st_count_q[gx_nfa_is_parity_q] +
             {{(CNT_W - 2) {1'b0}}, gx_nfa_is_npick};
       end
-      if (gx_nfa_is_active_q && !gx_nfa_is_started_q &&
-          (gx_nfa_is_npick != 2'd0 || gx_nfa_is_finish)) begin
+      if (gx_nfa_obs_start) begin
         gx_nfa_is_started_q <= 1'b1;
         gx_nfa_obs_first_q  <= 1'b1;
       end

@@ -35,6 +35,7 @@ module gx_nfa_out (
   localparam DOC_W = 4;
   localparam AQ_DEPTH = 16;
   localparam AQ_W = 2 + GX_QID_W + GX_OFF_W + 2 + 4;
+  localparam SEEN_N = 1 << GX_QID_W;
 
   input wire clk;
   input wire rst_n;
@@ -65,6 +66,7 @@ module gx_nfa_out (
   output reg [3:0] gx_nfa_ae_code;
 
   integer i;
+  integer j;
 
   reg [AQ_W-1:0] gx_nfa_aq_q[0:AQ_DEPTH-1];
   reg [3:0] gx_nfa_aq_rd_q, gx_nfa_aq_wr_q;
@@ -99,20 +101,51 @@ module gx_nfa_out (
   // Entries in the queue; the count given out adds the staged ones
   reg [4:0] gx_nfa_aq_fill_q;
 
+  // Drop an accepting state already queued in this document
+  // An accepting state stays active below its element, so most accepts repeat
+  // within a document. The result packet names each query once, so the repeats
+  // only cost cycles at the output.
+  reg [SEEN_N-1:0] gx_nfa_seen_q;
+  reg [SPW-1:0] gx_nfa_acc_new;
+  always @* begin
+    for (i = 0; i < SPW; i = i + 1) begin
+      gx_nfa_acc_new[i] = gx_nfa_acc_push_s1[i] &&
+          !gx_nfa_seen_q[gx_nfa_acc_states_s1[i*GX_QID_W+:GX_QID_W]];
+      for (j = 0; j < i; j = j + 1) begin
+        if (gx_nfa_acc_push_s1[j] && gx_nfa_acc_states_s1[j*GX_QID_W+:GX_QID_W] ==
+            gx_nfa_acc_states_s1[i*GX_QID_W+:GX_QID_W])
+          gx_nfa_acc_new[i] = 1'b0;
+      end
+    end
+  end
+
+  // Forget the sent states at each document end
+  wire gx_nfa_seen_clear = gx_nfa_ev_push_s1 && gx_nfa_ev_entry_s1[1:0] == GX_AE_DOC_END;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_nfa_seen_q <= {SEEN_N{1'b0}};
+    end else if (gx_nfa_seen_clear) begin
+      gx_nfa_seen_q <= {SEEN_N{1'b0}};
+    end else begin
+      for (i = 0; i < SPW; i = i + 1)
+      if (gx_nfa_acc_new[i]) gx_nfa_seen_q[gx_nfa_acc_states_s1[i*GX_QID_W+:GX_QID_W]] <= 1'b1;
+    end
+  end
+
   // Count and place the staged entries
   reg [2:0] gx_nfa_npush;
   reg [3:0] gx_nfa_aq_idx[0:SPW-1];
   always @* begin
     gx_nfa_npush = {2'b00, gx_nfa_ev_push_s1};
-    for (i = 0; i < SPW; i = i + 1) gx_nfa_npush = gx_nfa_npush + gx_nfa_acc_push_s1[i];
+    for (i = 0; i < SPW; i = i + 1) gx_nfa_npush = gx_nfa_npush + gx_nfa_acc_new[i];
     gx_nfa_aq_idx[0] = gx_nfa_aq_wr_q;
-    for (i = 1; i < SPW; i = i + 1) gx_nfa_aq_idx[i] = gx_nfa_aq_idx[i-1] + gx_nfa_acc_push_s1[i-1];
+    for (i = 1; i < SPW; i = i + 1) gx_nfa_aq_idx[i] = gx_nfa_aq_idx[i-1] + gx_nfa_acc_new[i-1];
   end
   assign gx_nfa_aq_count = gx_nfa_aq_fill_q + {2'b00, gx_nfa_npush};
 
   always @(posedge clk) begin
     for (i = 0; i < SPW; i = i + 1) begin
-      if (gx_nfa_acc_push_s1[i])
+      if (gx_nfa_acc_new[i])
         gx_nfa_aq_q[gx_nfa_aq_idx[i]] <= {
           {(GX_OFF_W + 6) {1'b0}}, gx_nfa_acc_states_s1[i*GX_QID_W+:GX_QID_W], GX_AE_ACCEPT
         };

@@ -114,7 +114,20 @@ overflow) it raises the document's exception once, with the offset of the
 ``START``. Accepting targets are staged for a cycle and then written to the
 accept queue (16 entries), which feeds the output register. The collector
 only runs while the queue, counted one cycle ahead, has room for two cycles
-of pushes. The
+of pushes.
+
+An accepting state is sent at most once per document. The staging stage
+keeps one seen bit per accepting state (4,096 in the large build, 512 in the
+small, in flops), drops a target whose bit is set or that an earlier slot of
+the same cycle carries, sets the bits of the states it queues and clears all
+of them when the document's ``DOC_END`` passes. An accepting state that is
+also a descendant state stays active at every level below the element that
+reached it, and sibling elements reach the same states again, so most accept
+events repeat (three in four on the payment corpus of the top-level test), and
+``gx_res``, which takes about one event every two to three cycles there,
+would otherwise hold the collector back through the accept queue.
+
+The
 exception is sent ahead of the rest of the document's queued events, after
 which the output drops the document's accept events up to its ``DOC_END``. A
 ``DOC_END`` is not sent while a step of its document is unresolved. After a
@@ -278,6 +291,16 @@ testbench for the step-cycle check.
      - States appended to the next set (zero for an empty element)
    * - ``gx_nfa_obs_doc_q``
      - Document number modulo 16 of the step
+   * - ``gx_nfa_obs_cycles_q``
+     - Cycles of the step of the last ``done`` pulse, from its ``first``
+       pulse to its ``done`` pulse
+
+The unit stamps every step's first issue with a free-running 16-bit cycle
+count and keeps up to eight stamps in order, so the cycle figure is valid
+for steps of up to 65,535 cycles. The top-level testbench connects
+``gx_nfa_obs_done_q``, ``gx_nfa_obs_cycles_q`` and ``gx_nfa_obs_count_q`` to
+its progress hook, which checks every step against its parent count plus 16
+cycles without allowing for backpressure.
 
 Verification
 ------------
@@ -286,7 +309,8 @@ The unit testbench ``dv/unit/nfa`` drives ``gx_nfa`` with ``gx_stk``. You run
 it with the command at the top of its file list, once per build, and with
 ``GX_NFA_TB_GEN_W`` you choose the generation width of ``gx_stk`` (4 by
 default, so that the generation wraps inside documents). It writes small hand-built images through the table
-bus and compares the accept events of each document as multisets, and per step
+bus and compares the accept events of each document with the model's set of
+accepting states (each state once), and per step
 the parent count, set size and probe count, with a behavioural model of the
 step written from the interface specification. It checks the progress bound
 on every step, allowing cycles of accept backpressure and of a generation

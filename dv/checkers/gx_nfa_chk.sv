@@ -48,6 +48,8 @@ module gx_nfa_chk #(
     input wire gx_nfa_resolve,
     input wire gx_nfa_obs_first_q,
     input wire gx_nfa_obs_done_q,
+    input wire [2:0] gx_nfa_obs_wr_q,
+    input wire [2:0] gx_nfa_obs_rd_q,
     input wire gx_nfa_idle
 );
 
@@ -155,6 +157,9 @@ module gx_nfa_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_table_fault |=> !gx_nfa_table_fault);
   step_first_apart :
   assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_obs_first_q |=> !gx_nfa_obs_first_q);
+  step_stamped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gx_nfa_resolve |-> gx_nfa_obs_wr_q != gx_nfa_obs_rd_q);
 
   // Idle
   idle_quiet :
@@ -215,5 +220,7 @@ bind gx_nfa gx_nfa_chk #(
     .gx_nfa_resolve(gx_nfa_resolve),
     .gx_nfa_obs_first_q(gx_nfa_obs_first_q),
     .gx_nfa_obs_done_q(gx_nfa_obs_done_q),
+    .gx_nfa_obs_wr_q(gx_nfa_obs_wr_q),
+    .gx_nfa_obs_rd_q(gx_nfa_obs_rd_q),
     .gx_nfa_idle(gx_nfa_idle)
 );

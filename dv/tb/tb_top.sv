@@ -62,11 +62,11 @@ module tb;
       .s_axil_rready(axil.rready)
   );
 
-  // Tie off the progress hook until the design's step monitor is connected here
-  assign progress.connected   = 1'b0;
-  assign progress.step_done   = 1'b0;
-  assign progress.step_cycles = 32'd0;
-  assign progress.step_states = 32'd0;
+  // Connect the progress hook to the step engine's observation registers
+  assign progress.connected   = 1'b1;
+  assign progress.step_done   = dut.u_gx_nfa.gx_nfa_obs_done_q;
+  assign progress.step_cycles = 32'(dut.u_gx_nfa.gx_nfa_obs_cycles_q);
+  assign progress.step_states = 32'(dut.u_gx_nfa.gx_nfa_obs_count_q);
 
   gx_env env;
   gx_tests tests;

@@ -546,8 +546,11 @@ module tb_gx_nfa;
         end
         default: begin
           if (!faulted) begin
+            // Expect each accepting state once per document
             accepts.sort();
-            foreach (accepts[a]) exp_ae.push_back('{GX_AE_ACCEPT, accepts[a], 0, 0, 0});
+            foreach (accepts[a])
+            if (a == 0 || accepts[a] != accepts[a-1])
+              exp_ae.push_back('{GX_AE_ACCEPT, accepts[a], 0, 0, 0});
           end
           exp_ae.push_back('{GX_AE_DOC_END, 0, e.off, 0, 0});
           exp_after_fault.push_back(faulted);
@@ -754,7 +757,7 @@ module tb_gx_nfa;
     if (quiet < 8) fail("block did not go idle (hang)");
   endtask
 
-  // Compare one document's accept events as multisets
+  // Compare one document's accept events, in any order
   function automatic void check_results();
     int e = 0;
     int g = 0;
