@@ -307,6 +307,8 @@ class gx_corner_tests;
     begin
       string text = "";
       repeat (limit) text = {text, "<a>"};
+      // Every a still steps, only the b past the limit is refused
+      if (connected) count_steps(gx_string_bytes(text));
       text = {text, "<b/>"};
       repeat (limit) text = {text, "</a>"};
       void'(send_want(
@@ -566,6 +568,68 @@ class gx_corner_tests;
       env.wait_results();
       progress_line($sformatf("predicate set %0d", set));
     end
+    colliding_predicates();
+  endtask
+
+  // Two values of one attribute that share the bank 0 bucket, the tag and the length, so that
+  // either lookup finds both predicates as candidates and compares their values in turn
+  task colliding_predicates();
+    string first_value = "";
+    string second_value = "";
+    string mixed;
+    string value_of[int];
+    string paths[$];
+    gx_query queries[$];
+    string err;
+    int symbol;
+    int tries = 0;
+    parse_set('{"//p[@k='x']", "//p"}, queries);
+    if (!env.compiler.compile(queries, err))
+      $fatal(1, "trial set refused by the compiler: %s", err);
+    symbol = env.compiler.symbol_of["k"];
+
+    // Draw eight-letter values until two share the tag and the bank 0 bucket
+    while (second_value == "" && tries < 1000000) begin
+      string value = "";
+      bit [31:0] c;
+      int key;
+      repeat (8) value = {value, string'(8'($urandom_range("z", "a")))};
+      c   = gx_crc32c(gx_pred_key_bytes(symbol, value));
+      key = int'(c[31:22]) * env.sizes.pred_buckets + int'(c & (env.sizes.pred_buckets - 1));
+      if (value_of.exists(key) && value_of[key] != value) begin
+        first_value  = value_of[key];
+        second_value = value;
+      end else begin
+        value_of[key] = value;
+      end
+      tries++;
+    end
+    if (second_value == "") begin
+      env.scoreboard.note_failure("no two predicate values share a bucket and a tag");
+      return;
+    end
+    $display("[%0d] values %s and %s of k share a bucket and a tag after %0d draws", env.ctl.cycle,
+             first_value, second_value, tries);
+
+    paths = '{{"//p[@k='", first_value, "']"}, {"//p[@k='", second_value, "']"}, "//p"};
+    parse_set(paths, queries);
+    env.load_queries(queries);
+    env.driver.set_stimulus(0, 0, 0, 0);
+    env.monitor.backpressure_percent = 0;
+    void'(send_want(
+        gx_string_bytes({"<p k='", first_value, "'/>"}), "first colliding value", "OK 0 2"
+    ));
+    void'(send_want(
+        gx_string_bytes({"<p k='", second_value, "'/>"}), "second colliding value", "OK 1 2"
+    ));
+    mixed = {"<r><p k='", second_value, "'/><p k='", first_value, "'></p>"};
+    mixed = {mixed, "<p k='", first_value, "x'/></r>"};
+    void'(send_want(gx_string_bytes(mixed), "colliding values back to back", "OK 0 1 2"));
+    void'(send_want(
+        gx_string_bytes({"<p k='", first_value.substr(0, 6), "'/>"}), "shorter value", "OK 2"
+    ));
+    env.wait_results();
+    progress_line("colliding predicate values");
   endtask
 
   // A bank whose every overflow bit is set loops the probe until the chain limit
