@@ -1,0 +1,60 @@
+#!/bin/sh
+# Equivalence of a routed netlist with its RTL, macros compared at their pins
+# usage: tools/pnr_equiv.sh BUILD TOP NETLIST STAGES_DIR LIBS_LIST WORK_DIR BUDGET_S
+set -eu
+if [ $# -ne 7 ]; then
+  echo "usage: $0 large|small TOP NETLIST STAGES_DIR LIBS_LIST WORK_DIR BUDGET_S" >&2
+  exit 2
+fi
+build=$1
+top=$2
+netlist=$3
+stages=$4
+libs_list=$5
+work_dir=$(realpath -m "$6")
+budget=$7
+
+# Put the inputs one folder below the real work folder
+rm -rf "$work_dir"
+mkdir -p "$work_dir/in"
+cp "$netlist" "$work_dir/in/net.v"
+cp -r "$stages" "$work_dir/in/stages"
+libs=""
+lib_yaml=""
+for lib in $(cat "$libs_list"); do
+  libs="$libs --lib $(realpath "$lib")"
+  lib_yaml="$lib_yaml${lib_yaml:+, }'$(realpath "$lib")'"
+done
+
+# Write the reference, flat and in word-level cells
+# shellcheck disable=SC2086
+gatesyn ref --top "$top" $libs --ignore-assertions --findings "$work_dir/in/ref.findings" \
+  -o "$work_dir/in/ref.v" -f "rtl/gx_$build.f"
+
+# Let x of the reference match anything only where the RTL itself gives x
+golden_x=free
+if grep -Eq '^(x|undriven|full_case|parallel_case)\b' "$work_dir/in/ref.findings"; then
+  golden_x=dont_care
+  echo "equivalence: the reference holds x, so golden_x is dont_care:"
+  grep -E '^(x|undriven|full_case|parallel_case)\b' "$work_dir/in/ref.findings"
+fi
+
+# Write the job and prove it
+cat > "$work_dir/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$lib_yaml]
+mode: replace
+golden_x: $golden_x
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+report_json: 'report.json'
+log_file: 'equiv.log'
+budget_wall_s: $budget
+JOB
+cd "$work_dir"
+eqcheck --config job.yaml
