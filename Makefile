@@ -1,6 +1,7 @@
 # gaur-xpf build and test targets
 
 include tools/tools.mk
+include tools/pnr.mk
 
 BUILDS       := large small
 BUILD_DIR    := build
@@ -8,7 +9,7 @@ JOBS         ?= $(shell nproc)
 TEST_ONLY    ?=
 export SIM_TEMPLATE SIM_RANDOM_STATE
 
-.PHONY: all lint lint-verilator lint-slang test elab synth formal mutants mutants-draw coverage clean
+.PHONY: all lint lint-verilator lint-slang test elab synth pnr formal mutants mutants-draw coverage clean
 
 all: lint test elab
 
@@ -57,6 +58,10 @@ coverage:
 # Proofs of the properties that simulation misses most easily
 formal:
 	python3 dv/formal/run_formal.py
+
+# Layout of the small build, unit by unit because it passes 40,000 cells
+pnr:
+	python3 syn/pnr/run_pnr.py --build small --jobs 4
 
 # Planted one-line faults, each run against the test named in its row
 mutants:
