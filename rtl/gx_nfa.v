@@ -73,7 +73,8 @@ module gx_nfa (
   localparam TQ_W = 3 + GX_SYM_W + GX_PRED_W + 1 + GX_OFF_W + 2 + 4;
   localparam BQ_DEPTH = 8;
   localparam BQ_W = 2 + 1 + 1 + GX_OFF_W + 2 + 4;
-  localparam AQ_DEPTH = 16;
+  localparam AQ_DEPTH = 32;
+  localparam AQ_IW = 5;
   localparam OC_DEPTH = 4;
   localparam OC_W = 1 + 1 + GX_OFF_W + 2 * CNT_W + DOC_W;
   localparam OBS_DEPTH = 8;
@@ -121,7 +122,7 @@ module gx_nfa (
   output reg gx_nfa_tbl_ack;
   output reg [GX_TBL_DATA_W-1:0] gx_nfa_tbl_rdata;
   output reg gx_nfa_credit_ret;
-  output wire gx_nfa_idle;
+  output reg gx_nfa_idle;
   output reg gx_nfa_table_fault;
   output reg gx_nfa_op_valid;
   input wire gx_stk_op_ready;
@@ -414,7 +415,7 @@ module gx_nfa (
   endgenerate
 
   // Accept queue space
-  wire [4:0] gx_nfa_aq_count_q;
+  wire [AQ_IW:0] gx_nfa_aq_count_q;
   // Keep the room flag in a register, reserving the pushes of the current cycle
   reg gx_nfa_aq_room;
   always @(posedge clk or negedge rst_n) begin
@@ -596,9 +597,12 @@ module gx_nfa (
   reg [DOC_W-1:0] gx_nfa_res_doc_q;
   reg gx_nfa_res_faulted_q;
   wire gx_nfa_res_known = gx_nfa_res_faulted_q && gx_nfa_res_doc_q == gx_nfa_oc_doc;
-  wire [USED_W:0] gx_nfa_rs_head = gx_nfa_rs_q[gx_nfa_rs_rd_q];
+  // Resolve on the commit response as it arrives when none is queued
+  wire gx_nfa_rs_queued = gx_nfa_rs_count_q != 3'd0;
+  wire [USED_W:0] gx_nfa_rs_head = gx_nfa_rs_queued ? gx_nfa_rs_q[gx_nfa_rs_rd_q] :
+      {gx_stk_cm_ovf, gx_stk_cm_count};
   wire gx_nfa_oc_ready = gx_nfa_oc_count_q != 3'd0 &&
-      (!gx_nfa_oc_commit || gx_nfa_rs_count_q != 3'd0);
+      (!gx_nfa_oc_commit || gx_nfa_rs_queued || gx_stk_cm_valid);
   wire gx_nfa_res_ovf = gx_nfa_oc_commit && gx_nfa_rs_head[USED_W];
   wire gx_nfa_res_fail = gx_nfa_oc_ready && (gx_nfa_oc_table || gx_nfa_res_ovf);
   wire gx_nfa_res_report_try = gx_nfa_res_fail && !gx_nfa_res_known;
@@ -1034,9 +1038,17 @@ module gx_nfa (
     for (l = 0; l < 2 * GX_LANES; l = l + 1)
     if (!gx_nfa_pend_zero[l] || gx_nfa_hd_valid[l]) gx_nfa_lanes_idle = 1'b0;
   end
-  assign gx_nfa_idle = gx_nfa_tq_count_q == 2'd0 && !gx_nfa_is_active_q &&
-      gx_nfa_bq_count_q == 4'd0 && !gx_nfa_cmd_valid_q && gx_nfa_oc_count_q == 3'd0 && gx_nfa_aq_count_q == 5'd0 &&
-      !gx_nfa_ae_valid && !gx_nfa_op_valid && gx_nfa_lanes_idle && gx_nfa_credit_q == 4'd0 &&
-      !gx_nfa_credit_ret && !gx_nfa_pexc_v_q && gx_nfa_tb_state_q == TB_IDLE;
+  wire gx_nfa_idle_now = gx_nfa_tq_count_q == 2'd0 && !gx_nfa_is_active_q &&
+      gx_nfa_bq_count_q == 4'd0 && !gx_nfa_cmd_valid_q && gx_nfa_oc_count_q == 3'd0 &&
+      gx_nfa_aq_count_q == {(AQ_IW + 1) {1'b0}} && !gx_nfa_ae_valid && !gx_nfa_op_valid && gx_nfa_lanes_idle &&
+      gx_nfa_credit_q == 4'd0 && !gx_nfa_credit_ret && !gx_nfa_pexc_v_q &&
+      gx_nfa_tb_state_q == TB_IDLE;
+
+  // Register the flag, and drop it at once for an arriving tag event so that
+  // the unit never looks idle in the cycle after it took one
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gx_nfa_idle <= 1'b1;
+    else gx_nfa_idle <= gx_nfa_idle_now && !gx_prd_te_valid;
+  end
 
 endmodule

@@ -92,11 +92,11 @@ module gx_nfa_lane #(
   genvar gb;
 
   // Header read
-  reg gx_nfa_h1_v, gx_nfa_h2_v, gx_nfa_c_v;
-  reg [GX_STATE_W-1:0] gx_nfa_h1_state, gx_nfa_h2_state, gx_nfa_c_state;
-  reg gx_nfa_h1_step, gx_nfa_h2_step, gx_nfa_c_step;
+  reg gx_nfa_h1_v, gx_nfa_h2_v;
+  reg [GX_STATE_W-1:0] gx_nfa_h1_state, gx_nfa_h2_state;
+  reg gx_nfa_h1_step, gx_nfa_h2_step;
   reg  [3:0] gx_nfa_pq_count_q;
-  wire [4:0] gx_nfa_pq_used = {1'b0, gx_nfa_pq_count_q} + gx_nfa_h1_v + gx_nfa_h2_v + gx_nfa_c_v;
+  wire [4:0] gx_nfa_pq_used = {1'b0, gx_nfa_pq_count_q} + gx_nfa_h1_v + gx_nfa_h2_v;
   assign gx_nfa_in_ready = gx_nfa_pq_used < PQ_DEPTH;
   wire gx_nfa_in_fire = gx_nfa_in_valid && gx_nfa_in_ready;
 
@@ -170,36 +170,10 @@ module gx_nfa_lane #(
     if (!rst_n) begin
       gx_nfa_h1_v <= 1'b0;
       gx_nfa_h2_v <= 1'b0;
-      gx_nfa_c_v  <= 1'b0;
     end else begin
       gx_nfa_h1_v <= gx_nfa_in_fire;
       gx_nfa_h2_v <= gx_nfa_h1_v;
-      gx_nfa_c_v  <= gx_nfa_h2_v;
     end
-  end
-
-  // Decode the header
-  wire [GX_SYM_W-1:0] gx_nfa_h2_sym = gx_nfa_ctx_sym[gx_nfa_h2_step*GX_SYM_W+:GX_SYM_W];
-  wire gx_nfa_h2_pany = |gx_nfa_ctx_pvalid[gx_nfa_h2_step*NPRED+:NPRED];
-  reg [4*GX_TGT_W-1:0] gx_nfa_c_direct;
-  reg gx_nfa_c_pn, gx_nfa_c_pw;
-  always @(posedge clk) begin
-    gx_nfa_h1_state <= gx_nfa_in_state;
-    gx_nfa_h1_step <= gx_nfa_in_step;
-    gx_nfa_h2_state <= gx_nfa_h1_state;
-    gx_nfa_h2_step <= gx_nfa_h1_step;
-    gx_nfa_c_state <= gx_nfa_h2_state;
-    gx_nfa_c_step <= gx_nfa_h2_step;
-    gx_nfa_c_direct <= {
-      gx_nfa_hdr[GX_HDR_DESC+:GX_TGT_W],
-      gx_nfa_hdr[GX_HDR_WILD_B+:GX_TGT_W],
-      gx_nfa_hdr[GX_HDR_WILD_A+:GX_TGT_W],
-      gx_nfa_h2_state,
-      1'b1,
-      gx_nfa_hdr[GX_HDR_SELF]
-    };
-    gx_nfa_c_pn <= gx_nfa_hdr[GX_HDR_NAMED] && gx_nfa_h2_sym < GX_SYM_UNKNOWN;
-    gx_nfa_c_pw <= gx_nfa_hdr[GX_HDR_PWILD] && gx_nfa_h2_pany;
   end
 
   // Hash both probe keys
@@ -220,12 +194,32 @@ module gx_nfa_lane #(
     end
   endfunction
 
-  wire [GX_SYM_W-1:0] gx_nfa_c_sym = gx_nfa_ctx_sym[gx_nfa_c_step*GX_SYM_W+:GX_SYM_W];
-  wire [15:0] gx_nfa_c_s16 = {{(16 - GX_STATE_W) {1'b0}}, gx_nfa_c_state};
-  wire [GX_TBKT_W-1:0] gx_nfa_c_bkt_n = gx_nfa_bucket_of(
-      gx_nfa_c_s16, {{(16 - GX_SYM_W) {1'b0}}, gx_nfa_c_sym}
-  );
-  wire [GX_TBKT_W-1:0] gx_nfa_c_bkt_w = gx_nfa_bucket_of(gx_nfa_c_s16, GX_SYM_WILD);
+  // Hash while the header is read, because the keys need only the state
+  wire [GX_SYM_W-1:0] gx_nfa_h1_sym = gx_nfa_ctx_sym[gx_nfa_h1_step*GX_SYM_W+:GX_SYM_W];
+  wire [15:0] gx_nfa_h1_s16 = {{(16 - GX_STATE_W) {1'b0}}, gx_nfa_h1_state};
+  reg [GX_TBKT_W-1:0] gx_nfa_h2_bkt_n, gx_nfa_h2_bkt_w;
+  always @(posedge clk) begin
+    gx_nfa_h1_state <= gx_nfa_in_state;
+    gx_nfa_h1_step  <= gx_nfa_in_step;
+    gx_nfa_h2_state <= gx_nfa_h1_state;
+    gx_nfa_h2_step  <= gx_nfa_h1_step;
+    gx_nfa_h2_bkt_n <= gx_nfa_bucket_of(gx_nfa_h1_s16, {{(16 - GX_SYM_W) {1'b0}}, gx_nfa_h1_sym});
+    gx_nfa_h2_bkt_w <= gx_nfa_bucket_of(gx_nfa_h1_s16, GX_SYM_WILD);
+  end
+
+  // Decode the header
+  wire [GX_SYM_W-1:0] gx_nfa_h2_sym = gx_nfa_ctx_sym[gx_nfa_h2_step*GX_SYM_W+:GX_SYM_W];
+  wire gx_nfa_h2_pany = |gx_nfa_ctx_pvalid[gx_nfa_h2_step*NPRED+:NPRED];
+  wire [4*GX_TGT_W-1:0] gx_nfa_h2_direct = {
+    gx_nfa_hdr[GX_HDR_DESC+:GX_TGT_W],
+    gx_nfa_hdr[GX_HDR_WILD_B+:GX_TGT_W],
+    gx_nfa_hdr[GX_HDR_WILD_A+:GX_TGT_W],
+    gx_nfa_h2_state,
+    1'b1,
+    gx_nfa_hdr[GX_HDR_SELF]
+  };
+  wire gx_nfa_h2_pn = gx_nfa_hdr[GX_HDR_NAMED] && gx_nfa_h2_sym < GX_SYM_UNKNOWN;
+  wire gx_nfa_h2_pw = gx_nfa_hdr[GX_HDR_PWILD] && gx_nfa_h2_pany;
 
   // Probe queue
   reg [PQ_W-1:0] gx_nfa_pq_q[0:PQ_DEPTH-1];
@@ -242,16 +236,17 @@ module gx_nfa_lane #(
   wire [GX_TBKT_W-1:0] gx_nfa_pq_bkt_w =
       gx_nfa_pq_head[3+GX_STATE_W+4*GX_TGT_W+GX_TBKT_W+:GX_TBKT_W];
 
+  wire gx_nfa_pq_push;
   always @(posedge clk) begin
-    if (gx_nfa_c_v)
+    if (gx_nfa_pq_push)
       gx_nfa_pq_q[gx_nfa_pq_wr_q] <= {
-        gx_nfa_c_bkt_w,
-        gx_nfa_c_bkt_n,
-        gx_nfa_c_pw,
-        gx_nfa_c_pn,
-        gx_nfa_c_direct,
-        gx_nfa_c_state,
-        gx_nfa_c_step
+        gx_nfa_h2_bkt_w,
+        gx_nfa_h2_bkt_n,
+        gx_nfa_h2_pw,
+        gx_nfa_h2_pn,
+        gx_nfa_h2_direct,
+        gx_nfa_h2_state,
+        gx_nfa_h2_step
       };
   end
 
@@ -325,32 +320,47 @@ module gx_nfa_lane #(
     end
   end
 
+  // Take the decoded header straight to the issue slot while the queue is empty
   wire gx_nfa_pq_nonempty = gx_nfa_pq_count_q != 4'd0;
-  wire gx_nfa_head_probe = gx_nfa_pq_sub_q || gx_nfa_pq_pn || gx_nfa_pq_pw;
-  wire gx_nfa_head_go = !gx_nfa_cs_pick_v && gx_nfa_pq_nonempty &&
-      gx_nfa_credit[gx_nfa_pq_step] && (!gx_nfa_head_probe || gx_nfa_cs_busy < CHAINS);
-  wire gx_nfa_head_split = gx_nfa_head_go && !gx_nfa_pq_sub_q && gx_nfa_pq_pn && gx_nfa_pq_pw;
-  assign gx_nfa_pq_pop = gx_nfa_head_go && !gx_nfa_head_split;
+  wire gx_nfa_hq_v = gx_nfa_pq_nonempty || gx_nfa_h2_v;
+  wire gx_nfa_hq_sub = gx_nfa_pq_nonempty && gx_nfa_pq_sub_q;
+  wire gx_nfa_hq_step = gx_nfa_pq_nonempty ? gx_nfa_pq_step : gx_nfa_h2_step;
+  wire gx_nfa_hq_pn = gx_nfa_pq_nonempty ? gx_nfa_pq_pn : gx_nfa_h2_pn;
+  wire gx_nfa_hq_pw = gx_nfa_pq_nonempty ? gx_nfa_pq_pw : gx_nfa_h2_pw;
+  wire [GX_STATE_W-1:0] gx_nfa_hq_state = gx_nfa_pq_nonempty ? gx_nfa_pq_state : gx_nfa_h2_state;
+  wire [4*GX_TGT_W-1:0] gx_nfa_hq_direct = gx_nfa_pq_nonempty ? gx_nfa_pq_direct : gx_nfa_h2_direct;
+  wire [GX_TBKT_W-1:0] gx_nfa_hq_bkt_n = gx_nfa_pq_nonempty ? gx_nfa_pq_bkt_n : gx_nfa_h2_bkt_n;
+  wire [GX_TBKT_W-1:0] gx_nfa_hq_bkt_w = gx_nfa_pq_nonempty ? gx_nfa_pq_bkt_w : gx_nfa_h2_bkt_w;
+
+  wire gx_nfa_head_probe = gx_nfa_hq_sub || gx_nfa_hq_pn || gx_nfa_hq_pw;
+  wire gx_nfa_head_go = !gx_nfa_cs_pick_v && gx_nfa_hq_v && gx_nfa_credit[gx_nfa_hq_step] &&
+      (!gx_nfa_head_probe || gx_nfa_cs_busy < CHAINS);
+  wire gx_nfa_head_split = gx_nfa_head_go && !gx_nfa_hq_sub && gx_nfa_hq_pn && gx_nfa_hq_pw;
+  assign gx_nfa_pq_pop = gx_nfa_head_go && !gx_nfa_head_split && gx_nfa_pq_nonempty;
+
+  // Queue the decoded header unless it went out whole
+  assign gx_nfa_pq_push = gx_nfa_h2_v &&
+      (gx_nfa_pq_nonempty || !gx_nfa_head_go || gx_nfa_head_split);
 
   // Issue slot
   wire gx_nfa_p_v = gx_nfa_cs_pick_v || gx_nfa_head_go;
-  wire gx_nfa_p_step = gx_nfa_cs_pick_v ? gx_nfa_cs_step_q[gx_nfa_cs_pick] : gx_nfa_pq_step;
+  wire gx_nfa_p_step = gx_nfa_cs_pick_v ? gx_nfa_cs_step_q[gx_nfa_cs_pick] : gx_nfa_hq_step;
   wire gx_nfa_p_probe = gx_nfa_cs_pick_v || gx_nfa_head_probe;
   wire gx_nfa_p_wild = gx_nfa_cs_pick_v ? gx_nfa_cs_wild_q[gx_nfa_cs_pick] :
-      (gx_nfa_pq_sub_q || !gx_nfa_pq_pn);
+      (gx_nfa_hq_sub || !gx_nfa_hq_pn);
   wire [GX_STATE_W-1:0] gx_nfa_p_state =
-      gx_nfa_cs_pick_v ? gx_nfa_cs_state_q[gx_nfa_cs_pick] : gx_nfa_pq_state;
+      gx_nfa_cs_pick_v ? gx_nfa_cs_state_q[gx_nfa_cs_pick] : gx_nfa_hq_state;
   wire [GX_TBKT_W-1:0] gx_nfa_p_bkt = gx_nfa_cs_pick_v ? gx_nfa_cs_bkt_q[gx_nfa_cs_pick] :
-      (gx_nfa_p_wild ? gx_nfa_pq_bkt_w : gx_nfa_pq_bkt_n);
+      (gx_nfa_p_wild ? gx_nfa_hq_bkt_w : gx_nfa_hq_bkt_n);
   wire [HOP_W-1:0] gx_nfa_p_hop = gx_nfa_cs_pick_v ? gx_nfa_cs_hop_q[gx_nfa_cs_pick] : {HOP_W{1'b0}};
   wire [4*GX_TGT_W-1:0] gx_nfa_p_direct =
-      (gx_nfa_cs_pick_v || gx_nfa_pq_sub_q) ? {4 * GX_TGT_W{1'b0}} : gx_nfa_pq_direct;
+      (gx_nfa_cs_pick_v || gx_nfa_hq_sub) ? {4 * GX_TGT_W{1'b0}} : gx_nfa_hq_direct;
 
   assign gx_nfa_bkt_re = gx_nfa_p_v && gx_nfa_p_probe;
   assign gx_nfa_bkt_addr = gx_nfa_p_bkt;
   assign gx_nfa_bkt_bank = (BANKS == 2) ? gx_nfa_p_state[0] : 1'b0;
   assign gx_nfa_probe = gx_nfa_head_go && gx_nfa_head_probe;
-  assign gx_nfa_probe_step = gx_nfa_pq_step;
+  assign gx_nfa_probe_step = gx_nfa_hq_step;
 
   always @(posedge clk) begin
     gx_nfa_r1_step <= gx_nfa_p_step;
@@ -445,8 +455,8 @@ module gx_nfa_lane #(
       gx_nfa_r2_v <= gx_nfa_r1_v;
       if (gx_nfa_cs_pick_v) gx_nfa_cs_v_q[gx_nfa_cs_pick] <= 1'b0;
       if (gx_nfa_spawn) gx_nfa_cs_v_q[gx_nfa_cs_free] <= 1'b1;
-      gx_nfa_pq_count_q <= gx_nfa_pq_count_q + gx_nfa_c_v - gx_nfa_pq_pop;
-      if (gx_nfa_c_v) gx_nfa_pq_wr_q <= gx_nfa_pq_wr_q + 1'b1;
+      gx_nfa_pq_count_q <= gx_nfa_pq_count_q + gx_nfa_pq_push - gx_nfa_pq_pop;
+      if (gx_nfa_pq_push) gx_nfa_pq_wr_q <= gx_nfa_pq_wr_q + 1'b1;
       if (gx_nfa_pq_pop) gx_nfa_pq_rd_q <= gx_nfa_pq_rd_q + 1'b1;
       if (gx_nfa_head_split) gx_nfa_pq_sub_q <= 1'b1;
       else if (gx_nfa_pq_pop) gx_nfa_pq_sub_q <= 1'b0;
@@ -482,7 +492,7 @@ module gx_nfa_lane #(
       for (k = 0; k < 2; k = k + 1) begin
         gx_nfa_pend_q[k] <= gx_nfa_pend_q[k]
             + (gx_nfa_in_fire && gx_nfa_in_step == k[0])
-            + (gx_nfa_head_split && gx_nfa_pq_step == k[0])
+            + (gx_nfa_head_split && gx_nfa_hq_step == k[0])
             + (gx_nfa_spawn && gx_nfa_r2_step == k[0])
             - (gx_nfa_r2_v && gx_nfa_r2_step == k[0]);
         gx_nfa_of_count_q[k] <= gx_nfa_of_count_q[k]

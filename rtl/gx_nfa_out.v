@@ -33,7 +33,8 @@ module gx_nfa_out (
 
   localparam SPW = 2 * GX_LANES;
   localparam DOC_W = 4;
-  localparam AQ_DEPTH = 16;
+  localparam AQ_DEPTH = 32;
+  localparam AQ_IW = 5;
   localparam AQ_W = 2 + GX_QID_W + GX_OFF_W + 2 + 4;
   localparam SEEN_N = 1 << GX_QID_W;
 
@@ -55,7 +56,7 @@ module gx_nfa_out (
   input wire [3:0] gx_nfa_fail_code;
   input wire gx_nfa_unres_valid;
   input wire [DOC_W-1:0] gx_nfa_unres_doc;
-  output wire [4:0] gx_nfa_aq_count;
+  output wire [AQ_IW:0] gx_nfa_aq_count;
   output reg gx_nfa_fail_pending;
   output reg gx_nfa_ae_valid;
   input wire gx_res_ae_ready;
@@ -69,7 +70,7 @@ module gx_nfa_out (
   integer j;
 
   reg [AQ_W-1:0] gx_nfa_aq_q[0:AQ_DEPTH-1];
-  reg [3:0] gx_nfa_aq_rd_q, gx_nfa_aq_wr_q;
+  reg [AQ_IW-1:0] gx_nfa_aq_rd_q, gx_nfa_aq_wr_q;
   reg [DOC_W-1:0] gx_nfa_out_doc_q;
   reg [DOC_W-1:0] gx_nfa_fail_doc_q;
   reg [GX_OFF_W-1:0] gx_nfa_fail_off_q;
@@ -99,7 +100,7 @@ module gx_nfa_out (
   end
 
   // Entries in the queue; the count given out adds the staged ones
-  reg [4:0] gx_nfa_aq_fill_q;
+  reg [AQ_IW:0] gx_nfa_aq_fill_q;
 
   // Drop an accepting state already queued in this document
   // An accepting state stays active below its element, so most accepts repeat
@@ -134,14 +135,14 @@ module gx_nfa_out (
 
   // Count and place the staged entries
   reg [2:0] gx_nfa_npush;
-  reg [3:0] gx_nfa_aq_idx[0:SPW-1];
+  reg [AQ_IW-1:0] gx_nfa_aq_idx[0:SPW-1];
   always @* begin
     gx_nfa_npush = {2'b00, gx_nfa_ev_push_s1};
     for (i = 0; i < SPW; i = i + 1) gx_nfa_npush = gx_nfa_npush + gx_nfa_acc_new[i];
     gx_nfa_aq_idx[0] = gx_nfa_aq_wr_q;
     for (i = 1; i < SPW; i = i + 1) gx_nfa_aq_idx[i] = gx_nfa_aq_idx[i-1] + gx_nfa_acc_new[i-1];
   end
-  assign gx_nfa_aq_count = gx_nfa_aq_fill_q + {2'b00, gx_nfa_npush};
+  assign gx_nfa_aq_count = gx_nfa_aq_fill_q + {{(AQ_IW - 2) {1'b0}}, gx_nfa_npush};
 
   always @(posedge clk) begin
     for (i = 0; i < SPW; i = i + 1) begin
@@ -155,7 +156,7 @@ module gx_nfa_out (
 
 
   // Pick the next output: the failure first, then the queue head
-  wire gx_nfa_aq_nonempty = gx_nfa_aq_fill_q != 5'd0;
+  wire gx_nfa_aq_nonempty = gx_nfa_aq_fill_q != {(AQ_IW + 1) {1'b0}};
   wire [AQ_W-1:0] gx_nfa_aq_head = gx_nfa_aq_q[gx_nfa_aq_rd_q];
   wire [1:0] gx_nfa_aq_kind = gx_nfa_aq_head[1:0];
   wire gx_nfa_ae_free = !gx_nfa_ae_valid || gx_res_ae_ready;
@@ -174,9 +175,9 @@ module gx_nfa_out (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gx_nfa_aq_fill_q <= 5'd0;
-      gx_nfa_aq_rd_q <= 4'd0;
-      gx_nfa_aq_wr_q <= 4'd0;
+      gx_nfa_aq_fill_q <= {(AQ_IW + 1) {1'b0}};
+      gx_nfa_aq_rd_q <= {AQ_IW{1'b0}};
+      gx_nfa_aq_wr_q <= {AQ_IW{1'b0}};
       gx_nfa_fail_pending <= 1'b0;
       gx_nfa_fail_doc_q <= {DOC_W{1'b0}};
       gx_nfa_fail_off_q <= {GX_OFF_W{1'b0}};
@@ -190,8 +191,9 @@ module gx_nfa_out (
       gx_nfa_drop_q <= 1'b0;
       gx_nfa_out_doc_q <= {DOC_W{1'b0}};
     end else begin
-      gx_nfa_aq_fill_q <= gx_nfa_aq_fill_q + {2'b00, gx_nfa_npush} - {4'd0, gx_nfa_aq_pop};
-      gx_nfa_aq_wr_q   <= gx_nfa_aq_wr_q + {1'b0, gx_nfa_npush};
+      gx_nfa_aq_fill_q <= gx_nfa_aq_fill_q + {{(AQ_IW - 2) {1'b0}}, gx_nfa_npush} -
+          {{AQ_IW{1'b0}}, gx_nfa_aq_pop};
+      gx_nfa_aq_wr_q <= gx_nfa_aq_wr_q + {{(AQ_IW - 3) {1'b0}}, gx_nfa_npush};
       if (gx_nfa_aq_pop) gx_nfa_aq_rd_q <= gx_nfa_aq_rd_q + 1'b1;
 
       if (gx_nfa_fail_set) begin

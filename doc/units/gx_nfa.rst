@@ -58,20 +58,19 @@ Lane pipeline
      - Accept a parent state and read its header
    * - H1
      - ``gx_nfa_h1_*``
-     - Wait for the header
+     - Wait for the header, and compute the bucket of (state, element symbol)
+       and of (state, wildcard) with a CRC-32C XOR network
    * - H2
      - ``gx_nfa_h2_*``
      - Decode the header into the self target (marked), the descendant and
-       both wildcard children, and the two probe flags
-   * - C
-     - ``gx_nfa_c_*``
-     - Compute the bucket of (state, element symbol) and of (state, wildcard)
-       with a CRC-32C XOR network, and write the item to the probe queue
+       both wildcard children, and the two probe flags. Write the item to the
+       probe queue unless it issues from here (see P)
    * - P
      - probe queue, chain slots
      - Issue one probe a cycle: a chain continuation first, else the next
-       probe of the queue head. An item with no probe passes as a slot that
-       carries its direct targets
+       probe of the queue head, else the item in H2 when the queue is empty.
+       An item with no probe passes as a slot that carries its direct
+       targets. P shares its cycle with H2 for an item that issues from H2
    * - R1
      - ``gx_nfa_r1_*``
      - Wait for the bucket
@@ -108,11 +107,13 @@ takes its last targets carries ``commit``. An empty element's targets go to
 the accept queue only.
 
 A closed step waits in the outcome queue for the commit response of
-``gx_stk`` (overflow flag and set size). Steps resolve in order. A resolved
+``gx_stk`` (overflow flag and set size). Steps resolve in order, and a step
+whose response arrives while no earlier response is queued resolves in the
+same cycle. A resolved
 step returns its credit, and when it failed (table fault first, else ACTIVE
 overflow) it raises the document's exception once, with the offset of the
 ``START``. Accepting targets are staged for a cycle and then written to the
-accept queue (16 entries), which feeds the output register. The collector
+accept queue (32 entries), which feeds the output register. The collector
 only runs while the queue, counted one cycle ahead, has room for two cycles
 of pushes.
 
@@ -173,7 +174,7 @@ Memories
 
 The probe queue (eight items per lane), chain slots (four per lane), output
 FIFOs, predicate banks, event queue (two), command queue (eight), outcome
-queue (four) and accept queue (16) are flops.
+queue (four) and accept queue (32) are flops.
 
 Table bus
 ---------
@@ -245,25 +246,35 @@ Interface to gx_stk
 Budgets
 -------
 
-A step with one parent state and a few targets finishes about 14 cycles after
+A step with one parent state and a few targets finishes about 11 cycles after
 its first issue. Back-to-back sibling steps with two parent states run at
 about one step every five cycles in the unit test (the sibling step rate
 case), limited by the two predicate banks. The lanes issue ``GX_LANES`` parent states a cycle, the collector
 takes ``2 * GX_LANES`` targets a cycle, and dedup takes one marked target per
 bank a cycle. A step therefore meets its bound of parent count plus 16 cycles
 while its targets per parent stay within those rates and its probes read one
-bucket each. Two cases exceed it, and both are listed as known issues in the
-unit test:
+bucket each. Three cases can exceed it:
 
 * Every further bucket of a chain adds three cycles to its step and to the
   step behind it.
-* A parent set with several marked targets per parent (the heavy fan-out
-  case, five or more) is limited by the two dedup banks and exceeds the
-  bound by a few cycles.
+* A parent set with several marked targets per parent is limited by the two
+  dedup banks and by two targets per lane and cycle. The heavy fan-out case
+  of the unit test (five or more per parent) meets the bound with no cycle
+  to spare in the small build.
+* The collector waits while the accept queue lacks room, so a step is late
+  when ``gx_res`` falls behind the accept events of a document.
 
 In the unit test ``DOC_END`` leaves six cycles after it enters when no step
 of its document is in flight. Otherwise it waits for the document's last step
 to resolve, about twelve cycles after that step's ``START``.
+
+Idle flag
+---------
+
+``gx_nfa_idle`` is a register. It is set the cycle after the unit holds no
+event, step, operation, accept event, credit or table access, and it is
+cleared the cycle after a tag event is offered, so that it never reads idle
+while an event is entering the unit.
 
 Observation registers
 ---------------------

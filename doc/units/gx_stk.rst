@@ -104,6 +104,26 @@ passed it, and switches to the committed rule at the segment's commit. Four
 words are queued towards ``gx_nfa``, and a read is issued only while the queue
 and the two words in flight fit.
 
+Segment end of a sibling read
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A committed read takes the end of its segment from the table row above it,
+and a commit writes that row in S3. A read that is neither live nor waiting
+for its commit could therefore use a stale end for one cycle if the read
+started in the cycle of its segment's commit. This cannot occur. A read that
+is not live follows an end tag, so an earlier child of the same parent has
+already been stepped. That child got its parent words either from a live
+read, whose last word is only read after the commit has reached S3 and been
+seen a cycle later, or from the parent cache of ``gx_nfa``, which is filled
+only by a completed read of the segment. ``gx_nfa`` launches the next
+sibling only after the earlier child has issued its last parent state, so
+the sibling's read starts at least three cycles after the commit wrote the
+row. A live read changes to the committed rule only in the cycle after the
+commit. The checker asserts that no commit of the segment being read reaches
+S3 during a committed read or while a read that is not live waits to start,
+and that a committed read never reaches the deepest segment, whose end is
+the write pointer.
+
 Outputs
 -------
 

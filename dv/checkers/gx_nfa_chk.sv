@@ -4,7 +4,8 @@ module gx_nfa_chk #(
     parameter QID_W = 12,
     parameter SPW = 4,
     parameter BQ_DEPTH = 8,
-    parameter AQ_DEPTH = 16,
+    parameter AQ_DEPTH = 32,
+    parameter AQ_IW = 5,
     parameter OC_DEPTH = 4
 ) (
     input wire clk,
@@ -41,7 +42,7 @@ module gx_nfa_chk #(
     input wire [3:0] gx_nfa_bq_count_q,
     input wire gx_nfa_bq_push_fr,
     input wire gx_nfa_bq_pop,
-    input wire [4:0] gx_nfa_aq_count_q,
+    input wire [AQ_IW:0] gx_nfa_aq_count_q,
     input wire [2:0] gx_nfa_oc_count_q,
     input wire [2:0] gx_nfa_rs_count_q,
     input wire gx_nfa_step_close,
@@ -164,7 +165,9 @@ module gx_nfa_chk #(
   // Idle
   idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    gx_nfa_idle |-> !gx_nfa_ae_valid && !gx_nfa_op_valid && gx_nfa_aq_count_q == 5'd0);
+    gx_nfa_idle |-> !gx_nfa_ae_valid && !gx_nfa_op_valid && gx_nfa_aq_count_q == '0);
+  idle_after_event :
+  assert property (@(posedge clk) disable iff (!rst_n) gx_prd_te_valid |=> !gx_nfa_idle);
   idle_accepts :
   assert property (@(posedge clk) disable iff (!rst_n)
     gx_nfa_ae_valid && gx_nfa_ae_kind == AE_ACCEPT |-> !gx_nfa_idle);
@@ -177,6 +180,7 @@ bind gx_nfa gx_nfa_chk #(
     .SPW(SPW),
     .BQ_DEPTH(BQ_DEPTH),
     .AQ_DEPTH(AQ_DEPTH),
+    .AQ_IW(AQ_IW),
     .OC_DEPTH(OC_DEPTH)
 ) u_gx_nfa_chk (
     .clk(clk),

@@ -39,8 +39,15 @@ module gx_stk_chk #(
     input wire [2:0] gx_stk_oq_count_q,
     input wire gx_stk_gen_hold,
     input wire [1:0] gx_stk_lk_s2,
-    input wire [1:0] gx_stk_sw_s2_bank
+    input wire [1:0] gx_stk_sw_s2_bank,
+    input wire [1:0] gx_stk_rd_state_q,
+    input wire gx_stk_rd_live_q,
+    input wire [DEPTH_W-1:0] gx_stk_rd_depth_q,
+    input wire [DEPTH_W-1:0] gx_stk_top_q
 );
+
+  localparam [1:0] RD_SYNC = 2'd1;
+  localparam [1:0] RD_LIVE = 2'd2;
 
   wire op_fire = gx_nfa_op_valid && gx_stk_op_ready;
 
@@ -91,6 +98,18 @@ module gx_stk_chk #(
   live_read_written :
   assert property (@(posedge clk) disable iff (!rst_n)
     gx_stk_sl_re && !gx_stk_rd_committed_q |-> gx_stk_rp_q < gx_stk_wptr_q);
+
+  // The segment end of a committed or sibling read is never rewritten
+  wire commit_of_read = gx_stk_v_s3 && gx_stk_commit_s3 && gx_stk_top_q + 1'b1 == gx_stk_rd_depth_q;
+  read_end_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gx_stk_rd_state_q == RD_LIVE && gx_stk_rd_committed_q |-> !commit_of_read);
+  sibling_end_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gx_stk_rd_state_q == RD_SYNC && !gx_stk_rd_live_q |-> !commit_of_read);
+  committed_read_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gx_stk_rd_state_q == RD_LIVE && gx_stk_rd_committed_q |-> gx_stk_rd_depth_q < DEPTH);
 
   // Dedup lookups and sweep clears never meet in one bank
   sweep_apart :
@@ -158,5 +177,9 @@ bind gx_stk gx_stk_chk #(
     .gx_stk_oq_count_q(gx_stk_oq_count_q),
     .gx_stk_gen_hold(gx_stk_gen_hold),
     .gx_stk_lk_s2(gx_stk_lk_s2),
-    .gx_stk_sw_s2_bank({2{gx_stk_sw_s2}})
+    .gx_stk_sw_s2_bank({2{gx_stk_sw_s2}}),
+    .gx_stk_rd_state_q(gx_stk_rd_state_q),
+    .gx_stk_rd_live_q(gx_stk_rd_live_q),
+    .gx_stk_rd_depth_q(gx_stk_rd_depth_q),
+    .gx_stk_top_q(gx_stk_top_q)
 );

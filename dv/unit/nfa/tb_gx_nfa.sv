@@ -1292,7 +1292,7 @@ module tb_gx_nfa;
     case_copies();
     run_case("copied transitions and repeated marked states");
     case_fanout();
-    run_case("heavy marked fan-out (known to exceed the bound)");
+    run_case("heavy marked fan-out");
     case_predicates();
     run_case("predicated keys");
     case_chains();
