@@ -1,0 +1,160 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had only the
+requirements and the plan, and again later by a second reading of both. Each
+row gives the failing case they showed, its severity, the fix now in the
+design, and the test or run that covers it. The tests are named as
+``make test`` lists them (``dv/tests.list``), and the runs by their make
+target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Queries ``/a/*`` and ``/a//*`` on ``<a><b/></a>`` gave {0}, because
+       both wildcard children competed for one header field
+     - high
+     - Two unpredicated wildcard fields in the header (own and copied), and
+       predicated wildcard children looked up under (state, wildcard)
+     - ``top_cases_*`` (cases ``r1_wild_pair*``)
+   * - R2
+     - Four self-loop parents over a deep ``Nm`` give eight states, so a
+       dedup check of one state a cycle set the pace. Two inserts of one
+       state inside the table's read latency were missed (``//a//b`` on
+       ``<a><a><b/></a></a>``)
+     - medium
+     - Only states the compiler marks go through dedup, the table is banked
+       two ways, and inserts still in flight are compared
+     - ``nfa_unit_*`` (deep runs with the set size checked, same-cycle
+       duplicates), ``top_cases_*`` (case ``r2_deep_a``)
+   * - R3
+     - Six ``IntrBkSttlmAmt[@Ccy='...']`` queries and one without a
+       predicate on one key were walked hop by hop, 14 cycles for one state
+     - medium
+     - A probe reads the bucket of (state, symbol) and compares every entry's
+       predicate with the whole satisfied set in parallel
+     - ``nfa_unit_*`` (predicated keys with the step-cycle check),
+       ``top_cases_*`` (cases ``r3_currency*``), ``top_payment_*``
+   * - R4
+     - 100 queries on one accepting state and a document ending 17 cycles
+       later. One ID a cycle could not finish the count in time
+     - medium
+     - Query lists are (word, 64-bit mask) items, and the count grows by the
+       list's query count when the list is first taken
+     - ``res_unit_*``, latency figure of ``top_payment_large``
+   * - R5
+     - Six nested and sibling tags after ``<PstlAdr>`` needed about 80 cycles
+       of steps behind a 40-cycle input tail
+     - medium
+     - Steps issue from a parent's segment while it is written, and work
+       credits bound the start tags queued ahead of the document end
+     - Latency histogram of ``top_payment_large`` and ``top_payment_small``.
+       Met in the small build, missed in the large build (known issue)
+   * - R6
+     - Random memory after power-up, query ``/Doc``, document ``<Doc/>``.
+       Stale level-two bits made a list look taken or were sent under a
+       wrong count
+     - high
+     - A level-two word whose summary bit is clear is taken as zero, and the
+       post-reset sweep clears both buffers
+     - ``top_random_init_*`` (random start state of every flop and memory)
+   * - R7
+     - Clearing ``ENABLE`` mid-document and writing a transition bank met the
+       NFA's lookups on one single-port memory
+     - high
+     - Clearing ``ENABLE`` drains at a document boundary, and table accesses
+       and image registers are accepted only while drained
+     - ``csr_unit_*``, ``top_drain_*`` (ENABLE cleared mid-document, then a
+       table write answered with SLVERR)
+   * - R8
+     - 180 ``//IntrBkSttlmAmt[@Ccy='...']`` queries on one key, and a
+       chain-limit stop that only counted a fault while the document still
+       returned OK
+     - high
+     - Unique (state, symbol, predicate) entries, and a walk that reaches the
+       chain limit ends the document as OVERFLOW with the TABLE code
+     - ``nfa_unit_*`` (looped chain), ``top_table_fault_*`` (a corrupted
+       image with every overflow bit of a bank set), ``top_cases_*`` (case
+       ``r8_180_pred``)
+   * - R9
+     - ``<a b='1' b='2'>`` that also needs active entry 8,193, and
+       ``<abc></abd\xFF>``. The lowest-offset answer differed from what the
+       units could raise
+     - medium
+     - Each downstream check is raised at the byte of its triggering item,
+       and the tie order is stream order
+     - ``model_selftest``, ``top_cases_*`` (cases ``r9_order*``),
+       ``top_limit_active_*``
+   * - R10
+     - ``<Doc><k1>...</k2></Doc>`` with ``k2`` equal to ``k1`` XOR a multiple
+       of the CRC-32C polynomial passed the CRC-only tag stack
+     - medium
+     - The tag stack also holds the symbol, so known names compare exactly.
+       Unknown names compare by length and CRC-32C, as specified
+     - ``sym_unit_*`` (crafted known and unknown pairs), ``top_cases_*``
+       (cases ``r10_crc_pair*``)
+   * - R11
+     - Two header reads a cycle on one single-port memory, and dedup at one a
+       cycle
+     - high
+     - Headers and transitions banked by the low state bit, one bank per
+       lane, and banked, filtered dedup
+     - Throughput of ``top_payment_large``, missed (known issue)
+   * - R12
+     - The nested tail ``<RmtInf><Strd><RfrdDocInf><Nb>`` put four commit
+       waits in series
+     - high
+     - Issue from the parent's segment while it is written (R5)
+     - Latency histogram of ``top_payment_large``, missed (known issue)
+   * - R13
+     - The root tag already cost 1 + 16 against a bound of 17, and one
+       collision hop broke it
+     - high
+     - Bucketed probes compared in parallel, banks loaded to at most half,
+       and the step measured from its first issued state
+     - Step-cycle check of ``nfa_unit_*`` and ``top_payment_*``. Met in the
+       small build, 178 late steps in the large build (known issue)
+   * - R14
+     - The lexer's state carried through four bytes in series does not close
+       at 480 MHz
+     - high
+     - Per-byte maps composed as a tree with one mux by the current state in
+       the loop, and counters and checks in later stages
+     - ``make synth`` (the lexer timed alone)
+   * - R15
+     - The name store could not hold 8,192 long names, and the transition
+       banks were full before copies
+     - medium
+     - A name store budget checked by the compiler, and transition banks of
+       twice the transition count
+     - ``tb_selftest`` (full-size sets, a set past the budget refused)
+   * - S1
+     - ``<a></b>`` followed by more ``<c/>`` than there are credits. The
+       dropped start tags never returned their credits and the input hung
+     - high
+     - Credits are spent by the lexer on start-tag events, and every unit
+       that drops a start tag returns its credit
+     - ``lex_unit_*`` (credit return), ``top_cases_*`` (case
+       ``s1_credit_leak``)
+   * - S2
+     - One satisfied predicate and 40 active states with named children
+       needed three lookups each, 60 cycles against a bound of 56
+     - medium
+     - One probe per (state, symbol), with predicates compared in parallel
+     - ``nfa_unit_*`` (32 satisfied predicates with the step-cycle check)
+   * - S3
+     - A reset of the block alone in mid-packet leaves the source in the
+       middle of a document and the consumer in the middle of a packet
+     - medium
+     - The specification requires both stream partners to be reset with the
+       block, or the source to restart at a document boundary and the
+       consumer to discard its partial packet
+     - ``top_reset_*``, which restarts the source at a document boundary and
+       discards the partial packet after each reset
