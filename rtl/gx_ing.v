@@ -54,7 +54,6 @@ module gx_ing (
   localparam QUEUE_BYTES = 16;
   localparam QUEUE_PTR_W = 4;
   localparam QUEUE_CNT_W = 5;
-  localparam IDX_W = (GX_W > 1) ? 2 : 1;
   localparam [GX_OFF_W-1:0] GROUP_STEP = GX_W;
 
   // Verdict stored with each queued byte
@@ -174,6 +173,18 @@ module gx_ing (
     end
   end
 
+  // Select the verdict of the first bad byte
+  reg [1:0] gx_ing_bad_verdict;
+  integer mark_index;
+  always @(*) begin
+    gx_ing_bad_verdict = gx_ing_head_verdict[1:0];
+    for (mark_index = 1; mark_index < GX_W; mark_index = mark_index + 1) begin
+      if (gx_ing_bad_idx == mark_index[1:0]) begin
+        gx_ing_bad_verdict = gx_ing_head_verdict[2*mark_index+:2];
+      end
+    end
+  end
+
   // Form the group
   wire       gx_ing_load;
   wire       gx_ing_pop;
@@ -213,7 +224,7 @@ module gx_ing (
       gx_ing_grp_data <= gx_ing_head;
       gx_ing_grp_off <= gx_ing_send_end ? gx_ing_len_q : gx_ing_off_q;
       gx_ing_grp_mark_idx <= gx_ing_bad_idx;
-      case (gx_ing_head_verdict[2*gx_ing_bad_idx[IDX_W-1:0]+:2])
+      case (gx_ing_bad_verdict)
         VERDICT_DOCLEN: begin
           gx_ing_grp_mark_status <= GX_ST_OVERFLOW;
           gx_ing_grp_mark_code   <= GX_OVF_DOCLEN;
@@ -274,6 +285,17 @@ module gx_ing (
     end
   end
 
+  // Keep the last three bytes of the window up to the beat's count
+  reg [23:0] gx_ing_hist_next;
+  integer hist_index;
+  always @(*) begin
+    gx_ing_hist_next = gx_ing_window[23:0];
+    for (hist_index = 1; hist_index <= BEAT_BYTES; hist_index = hist_index + 1) begin
+      if (gx_ing_beat_count_s1 == hist_index[2:0])
+        gx_ing_hist_next = gx_ing_window[8*hist_index+:24];
+    end
+  end
+
   // Advance the push-side history and room with every beat, restarting after the last one
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -283,7 +305,7 @@ module gx_ing (
     end else if (gx_ing_beat_valid_s1) begin
       gx_ing_first_q <= gx_ing_beat_last_s1;
       gx_ing_room_q  <= gx_ing_room - {{GX_OFF_W - 3{1'b0}}, gx_ing_beat_count_s1};
-      gx_ing_hist_q  <= gx_ing_beat_last_s1 ? 24'd0 : gx_ing_window[8*gx_ing_beat_count_s1+:24];
+      gx_ing_hist_q  <= gx_ing_beat_last_s1 ? 24'd0 : gx_ing_hist_next;
     end
   end
 

@@ -120,9 +120,7 @@ module gx_lex (
   end
 
   // Scan the bytes
-  wire gx_lex_valid_s1;
-  wire gx_lex_valid_s2a;
-  wire gx_lex_valid_s2;
+  wire gx_lex_scan_busy;
   wire gx_lex_valid_loop;
   wire gx_lex_valid_s3;
   wire [8*GX_W-1:0] gx_lex_data_s3;
@@ -151,9 +149,7 @@ module gx_lex (
       .gx_lex_scan_final_s3  (gx_lex_final_s3),
       .gx_lex_scan_starts_s3 (gx_lex_starts_s3),
       .gx_lex_scan_starts_now(gx_lex_starts_now),
-      .gx_lex_scan_valid_s1  (gx_lex_valid_s1),
-      .gx_lex_scan_valid_s2a (gx_lex_valid_s2a),
-      .gx_lex_scan_valid_s2  (gx_lex_valid_s2),
+      .gx_lex_scan_busy      (gx_lex_scan_busy),
       .gx_lex_scan_valid_loop(gx_lex_valid_loop)
   );
 
@@ -291,8 +287,7 @@ module gx_lex (
     end
   end
 
-  assign gx_lex_idle = !gx_lex_fifo_valid && !gx_lex_valid_s1 && !gx_lex_valid_s2a &&
-                       !gx_lex_valid_s2 &&
+  assign gx_lex_idle = !gx_lex_fifo_valid && !gx_lex_scan_busy &&
                        !gx_lex_valid_s3 && !gx_lex_valid_s4 && !gx_lex_valid_s5 &&
                        !gx_lex_valid_s6 && !gx_lex_pending && !gx_lex_tok_valid &&
                        !gx_lex_doc_open_q;

@@ -18,9 +18,7 @@ module gx_lex_scan #(
     gx_lex_scan_final_s3,
     gx_lex_scan_starts_s3,
     gx_lex_scan_starts_now,
-    gx_lex_scan_valid_s1,
-    gx_lex_scan_valid_s2a,
-    gx_lex_scan_valid_s2,
+    gx_lex_scan_busy,
     gx_lex_scan_valid_loop
 );
 
@@ -51,15 +49,14 @@ module gx_lex_scan #(
   output reg [STATE_W-1:0] gx_lex_scan_final_s3;
   output reg [1:0] gx_lex_scan_starts_s3;
   output wire [1:0] gx_lex_scan_starts_now;
-  output reg gx_lex_scan_valid_s1;
-  output reg gx_lex_scan_valid_s2a;
-  output reg gx_lex_scan_valid_s2;
+  output reg gx_lex_scan_busy;
   output wire gx_lex_scan_valid_loop;
 
   // Build one state map per byte, independent of the current state
-  wire [ MAP_W-1:0] gx_lex_scan_step_map[0:GX_W-1];
-  reg  [ MAP_W-1:0] gx_lex_scan_map_s1  [0:GX_W-1];
+  wire [ MAP_W-1:0] gx_lex_scan_step_map [0:GX_W-1];
+  reg  [ MAP_W-1:0] gx_lex_scan_map_s1   [0:GX_W-1];
   reg  [8*GX_W-1:0] gx_lex_scan_data_s1;
+  reg               gx_lex_scan_valid_s1;
   reg               gx_lex_scan_end_s1;
   reg  [SIDE_W-1:0] gx_lex_scan_side_s1;
 
@@ -130,6 +127,8 @@ module gx_lex_scan #(
       reg [8*GX_W-1:0] gx_lex_scan_data_s2a;
       reg gx_lex_scan_end_s2a;
       reg [SIDE_W-1:0] gx_lex_scan_side_s2a;
+      reg gx_lex_scan_valid_s2a;
+      reg gx_lex_scan_valid_s2;
 
       always @(posedge clk) begin
         if (gx_lex_scan_front) begin
@@ -160,16 +159,18 @@ module gx_lex_scan #(
         end
       end
 
-      always @(*) gx_lex_scan_loop_valid = gx_lex_scan_valid_s2;
+      always @(*) begin
+        gx_lex_scan_loop_valid = gx_lex_scan_valid_s2;
+        gx_lex_scan_busy = gx_lex_scan_valid_s1 | gx_lex_scan_valid_s2a | gx_lex_scan_valid_s2;
+      end
     end else begin : g_prefix1
       always @(*) begin
         gx_lex_scan_prefix_s2[0] = gx_lex_scan_map_s1[0];
         gx_lex_scan_data_s2      = gx_lex_scan_data_s1;
         gx_lex_scan_end_s2       = gx_lex_scan_end_s1;
         gx_lex_scan_side_s2      = gx_lex_scan_side_s1;
-        gx_lex_scan_valid_s2a    = 1'b0;
-        gx_lex_scan_valid_s2     = 1'b0;
         gx_lex_scan_loop_valid   = gx_lex_scan_valid_s1;
+        gx_lex_scan_busy         = gx_lex_scan_valid_s1;
       end
     end
   endgenerate

@@ -200,6 +200,7 @@ module gx_lex_tok #(
   reg [2:0] gx_lex_tok_start_at;
   reg [2:0] gx_lex_tok_end_at;
   reg gx_lex_tok_has_run;
+  reg gx_lex_tok_end_isval;
   reg [IDX_W-1:0] gx_lex_tok_source;
   integer slot_index;
   integer scan_index;
@@ -230,8 +231,13 @@ module gx_lex_tok #(
       end
       gx_lex_tok_slot_nbytes[slot_index] =
           gx_lex_tok_has_run ? gx_lex_tok_end_at - gx_lex_tok_start_at + 3'd1 : 3'd0;
-      gx_lex_tok_slot_isval[slot_index] =
-          gx_lex_tok_has_run && gx_lex_tok_isval_s5[gx_lex_tok_end_at[IDX_W-1:0]];
+      gx_lex_tok_end_isval = 1'b0;
+      for (scan_index = 0; scan_index < GX_W; scan_index = scan_index + 1) begin
+        if (gx_lex_tok_end_at == scan_index[2:0]) begin
+          gx_lex_tok_end_isval = gx_lex_tok_isval_s5[scan_index];
+        end
+      end
+      gx_lex_tok_slot_isval[slot_index] = gx_lex_tok_has_run && gx_lex_tok_end_isval;
       gx_lex_tok_slot_data[slot_index] = {8 * GX_W{1'b0}};
       gx_lex_tok_slot_refmask[slot_index] = {GX_W{1'b0}};
       for (shift_index = 0; shift_index < GX_W; shift_index = shift_index + 1) begin
@@ -400,6 +406,18 @@ module gx_lex_tok #(
   wire [POS_W-1:0] gx_lex_tok_count_pos =
       (gx_lex_tok_count_s6 > GX_W) ? GX_W[POS_W-1:0] : gx_lex_tok_count_s6[POS_W-1:0];
 
+  // Select the offset of the group end
+  reg [GX_OFF_W-1:0] gx_lex_tok_end_off;
+  integer end_index;
+  always @(*) begin
+    gx_lex_tok_end_off = gx_lex_tok_slot_off_s6[0];
+    for (end_index = 1; end_index <= GX_W; end_index = end_index + 1) begin
+      if (gx_lex_tok_count_pos == end_index[POS_W-1:0]) begin
+        gx_lex_tok_end_off = gx_lex_tok_slot_off_s6[end_index];
+      end
+    end
+  end
+
   // Buffer the tokens and drain one a cycle
   reg [SLOTS-1:0] gx_lex_tok_pend_q;
   reg [8*GX_W-1:0] gx_lex_tok_buf_data_q[0:GX_W-1];
@@ -415,16 +433,40 @@ module gx_lex_tok #(
 
   wire gx_lex_tok_out_free = !gx_lex_tok_valid | gx_sym_tok_ready;
   reg [SLOTS-1:0] gx_lex_tok_pick;
-  reg [IDX_W-1:0] gx_lex_tok_pick_index;
   integer pick_index;
   always @(*) begin
     gx_lex_tok_pick = {SLOTS{1'b0}};
-    gx_lex_tok_pick_index = {IDX_W{1'b0}};
     for (pick_index = SLOTS - 1; pick_index >= 0; pick_index = pick_index - 1) begin
       if (gx_lex_tok_pend_q[pick_index]) begin
         gx_lex_tok_pick = {SLOTS{1'b0}};
         gx_lex_tok_pick[pick_index] = 1'b1;
-        gx_lex_tok_pick_index = pick_index[IDX_W-1:0];
+      end
+    end
+  end
+
+  // Select the picked token's fields with the one-hot pick
+  reg [8*GX_W-1:0] gx_lex_tok_pick_data;
+  reg [2:0] gx_lex_tok_pick_nbytes;
+  reg gx_lex_tok_pick_isval;
+  reg [GX_W-1:0] gx_lex_tok_pick_refmask;
+  reg [GX_OFF_W-1:0] gx_lex_tok_pick_off;
+  reg [3:0] gx_lex_tok_pick_event;
+  integer select_index;
+  always @(*) begin
+    gx_lex_tok_pick_data    = {8 * GX_W{1'b0}};
+    gx_lex_tok_pick_nbytes  = 3'd0;
+    gx_lex_tok_pick_isval   = 1'b0;
+    gx_lex_tok_pick_refmask = {GX_W{1'b0}};
+    gx_lex_tok_pick_off     = {GX_OFF_W{1'b0}};
+    gx_lex_tok_pick_event   = 4'd0;
+    for (select_index = 0; select_index < GX_W; select_index = select_index + 1) begin
+      if (gx_lex_tok_pick[select_index]) begin
+        gx_lex_tok_pick_data    = gx_lex_tok_pick_data | gx_lex_tok_buf_data_q[select_index];
+        gx_lex_tok_pick_nbytes  = gx_lex_tok_pick_nbytes | gx_lex_tok_buf_nbytes_q[select_index];
+        gx_lex_tok_pick_isval   = gx_lex_tok_pick_isval | gx_lex_tok_buf_isval_q[select_index];
+        gx_lex_tok_pick_refmask = gx_lex_tok_pick_refmask | gx_lex_tok_buf_refmask_q[select_index];
+        gx_lex_tok_pick_off     = gx_lex_tok_pick_off | gx_lex_tok_buf_off_q[select_index];
+        gx_lex_tok_pick_event   = gx_lex_tok_pick_event | gx_lex_tok_buf_event_q[4*select_index+:4];
       end
     end
   end
@@ -456,7 +498,7 @@ module gx_lex_tok #(
       gx_lex_tok_buf_exc_pos_q    <= gx_lex_tok_first_pos;
       gx_lex_tok_buf_exc_status_q <= gx_lex_tok_first_status;
       gx_lex_tok_buf_exc_code_q   <= gx_lex_tok_first_code;
-      gx_lex_tok_buf_end_off_q    <= gx_lex_tok_slot_off_s6[gx_lex_tok_count_pos];
+      gx_lex_tok_buf_end_off_q    <= gx_lex_tok_end_off;
     end
   end
 
@@ -489,7 +531,7 @@ module gx_lex_tok #(
         end else if (gx_lex_tok_pick[SLOT_END]) begin
           gx_lex_tok_event <= GX_EV_DOC_END;
         end else begin
-          gx_lex_tok_event <= gx_lex_tok_buf_event_q[4*gx_lex_tok_pick_index+:4];
+          gx_lex_tok_event <= gx_lex_tok_pick_event;
         end
       end
     end
@@ -504,11 +546,11 @@ module gx_lex_tok #(
         gx_lex_tok_refmask <= {GX_W{1'b0}};
         gx_lex_tok_off <= gx_lex_tok_pick[SLOT_EXC] ? gx_lex_tok_exc_off : gx_lex_tok_buf_end_off_q;
       end else begin
-        gx_lex_tok_data    <= gx_lex_tok_buf_data_q[gx_lex_tok_pick_index];
-        gx_lex_tok_nbytes  <= gx_lex_tok_buf_nbytes_q[gx_lex_tok_pick_index];
-        gx_lex_tok_isval   <= gx_lex_tok_buf_isval_q[gx_lex_tok_pick_index];
-        gx_lex_tok_refmask <= gx_lex_tok_buf_refmask_q[gx_lex_tok_pick_index];
-        gx_lex_tok_off     <= gx_lex_tok_buf_off_q[gx_lex_tok_pick_index];
+        gx_lex_tok_data    <= gx_lex_tok_pick_data;
+        gx_lex_tok_nbytes  <= gx_lex_tok_pick_nbytes;
+        gx_lex_tok_isval   <= gx_lex_tok_pick_isval;
+        gx_lex_tok_refmask <= gx_lex_tok_pick_refmask;
+        gx_lex_tok_off     <= gx_lex_tok_pick_off;
       end
       gx_lex_tok_status <= gx_lex_tok_pick[SLOT_EXC] ? gx_lex_tok_buf_exc_status_q : GX_ST_OK;
       gx_lex_tok_code   <= gx_lex_tok_pick[SLOT_EXC] ? gx_lex_tok_buf_exc_code_q : 4'd0;

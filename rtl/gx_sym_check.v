@@ -215,7 +215,6 @@ module gx_sym_check (
       gx_sym_refill_valid_s1 <= 1'b0;
       gx_sym_refill_valid_s2 <= 1'b0;
     end else begin
-      if (gx_sym_fire && gx_sym_ev_docend) gx_sym_drop_q <= 1'b0;
       gx_sym_refill_valid_s1 <= gx_sym_refill_issue;
       gx_sym_refill_valid_s2 <= gx_sym_refill_valid_s1;
       if (gx_sym_refill_take) gx_sym_top_valid_q[gx_sym_refill_slot_s2] <= 1'b1;
