@@ -232,6 +232,21 @@ module tb_gx_csr;
     check(got === want, $sformatf("%s: got 0x%08h, want 0x%08h", what, got, want));
   endfunction
 
+  // End a run that stops making progress: no bus handshake or table ack for a long time
+  localparam int WATCHDOG_CYCLES = 20000;
+  int stalled = 0;
+  always @(posedge clk) begin
+    if (!rst_n || (awvalid && awready) || (wvalid && wready) || (bvalid && bready) ||
+        (arvalid && arready) || (rvalid && rready) || (|tbl_ack)) begin
+      stalled <= 0;
+    end else if (stalled >= WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no bus handshake or table ack in %0d cycles, %0d passed, %0d failed",
+             WATCHDOG_CYCLES, passed, failed);
+    end else begin
+      stalled <= stalled + 1;
+    end
+  end
+
   // Table stubs, one per owning unit, with a random latency
   logic [511:0] stub_mem[bit [19:0]];
   int stub_pending[4] = '{-1, -1, -1, -1};

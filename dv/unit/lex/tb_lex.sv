@@ -174,7 +174,9 @@ module tb_lex;
     expected_name.push_back(c.name);
   endfunction
 
-  // Drive one document as beats with holes, idle cycles and an optional empty last beat
+  // Drive one document as beats with holes, idle cycles and an optional empty last beat. The
+  // valid is left high after the last beat and dropped by the caller, so that no time step
+  // holds two assignments to it: the simulators disagree on which of two such writes wins.
   task automatic send(byte unsigned doc[$]);
     int pos = 0;
     bit done = 0;
@@ -206,7 +208,6 @@ module tb_lex;
       while (!s_axis_tready) @(posedge clk);
       if (last) done = 1;
     end
-    s_axis_tvalid <= 0;
     docs_sent++;
     bytes_total += doc.size();
   endtask
@@ -306,6 +307,21 @@ module tb_lex;
     end
   end
 
+  // End a run that stops making progress: no beat, group or token taken for a long time
+  localparam int WATCHDOG_CYCLES = 20000;
+  int stalled = 0;
+  always @(posedge clk) begin
+    if (!rst_n || (s_axis_tvalid && s_axis_tready) || (gx_ing_grp_valid && gx_lex_grp_ready) ||
+        (gx_lex_tok_valid && gx_sym_tok_ready)) begin
+      stalled <= 0;
+    end else if (stalled >= WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no beat, group or token taken in %0d cycles, %0d passed, %0d failed",
+             WATCHDOG_CYCLES, passed, failed);
+    end else begin
+      stalled <= stalled + 1;
+    end
+  end
+
   // Collect tokens into records and compare each document at its end
   always @(posedge clk) begin
     if (rst_n && gx_lex_tok_valid && gx_sym_tok_ready) begin
@@ -374,6 +390,7 @@ module tb_lex;
       plan(cases[k], doc);
       send(doc);
     end
+    s_axis_tvalid <= 0;
     wait_done();
   endtask
 

@@ -113,6 +113,10 @@ module tb_gx_prd;
       .gx_prd_idle(gx_prd_idle)
   );
 
+  // Pass these where an argument is empty: one simulator takes no empty queue literal there
+  bytes_t no_bytes;
+  int no_cuts[$];
+
   // Reference CRC, table image and value decoder
 
   function automatic bit [31:0] crc32c(bytes_t data);
@@ -399,7 +403,7 @@ module tb_gx_prd;
   // Start a value and cut it off with an exception after stop raw bytes
   function automatic void doc_attr_cut(int sym, bytes_t raw, int stop, int code);
     push_token(GX_EV_ATTR_NAME, sym);
-    push_value_bytes(raw, {}, stop, 0, 0);
+    push_value_bytes(raw, no_cuts, stop, 0, 0);
     doc_exc(GX_ST_MALFORMED, code);
   endfunction
 
@@ -515,6 +519,7 @@ module tb_gx_prd;
 
   // Table bus
 
+  // Make one access and leave the request up
   task automatic tbl_access(bit we, int sel, int addr, bit [GX_TBL_DATA_W-1:0] wdata,
                             output bit [GX_TBL_DATA_W-1:0] rdata);
     int waited = 0;
@@ -529,6 +534,11 @@ module tb_gx_prd;
       if (waited > 100) $fatal(1, "no table ack for select %0d", sel);
     end while (!gx_prd_tbl_ack);
     rdata = gx_prd_tbl_rdata;
+  endtask
+
+  // Release the bus after the last access of a sequence. An access leaves its request up, so
+  // that no time step holds two writes to it: the simulators disagree on which of them wins.
+  task automatic tbl_release();
     gx_csr_tbl_req <= 1'b0;
     gx_csr_tbl_we  <= 1'b0;
   endtask
@@ -545,12 +555,29 @@ module tb_gx_prd;
       tbl_access(1, GX_TBL_PRED_VALUE, id, {{(GX_TBL_DATA_W - GX_PVAL_W) {1'b1}}, value_entry(id)},
                  unused);
     end
+    tbl_release();
   endtask
 
   // Cases
 
   int passed;
   int failed;
+
+  // End a run that stops making progress: no token, tag event or table ack for a long time,
+  // which is past the stall limit of a single case
+  localparam int WATCHDOG_CYCLES = 2 * TIMEOUT;
+  int stalled = 0;
+  always @(posedge clk) begin
+    if (!rst_n || (gx_sym_tok_valid && gx_prd_tok_ready) ||
+        (gx_prd_te_valid && gx_nfa_te_ready) || gx_prd_tbl_ack) begin
+      stalled <= 0;
+    end else if (stalled >= WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no token, tag event or table ack in %0d cycles, %0d passed, %0d failed",
+             WATCHDOG_CYCLES, passed, failed);
+    end else begin
+      stalled <= stalled + 1;
+    end
+  end
 
   task automatic wait_drained(string name);
     int last = -1;
@@ -747,7 +774,7 @@ module tb_gx_prd;
     p_tab = add_pred(SYM_ID, '{"x", 8'h09, "y"});
     p_lf = add_pred(SYM_ID, '{"x", 8'h0A, "y"});
     p_cr = add_pred(SYM_ID, '{"x", 8'h0D, "y"});
-    p_empty = add_pred(SYM_REF, {});
+    p_empty = add_pred(SYM_REF, no_bytes);
     p_amps = add_pred(SYM_NM, repeat_text("&", 8));
     long32 = repeat_text("x", 2);
     for (int k = 0; k < 10; k++) begin
@@ -807,7 +834,7 @@ module tb_gx_prd;
     doc_attr(SYM_CCY, str_bytes("EUR"));
     doc_close(0);
     doc_stag_name(SYM_AMT);
-    doc_attr(SYM_CCY, str_bytes("USD"), {}, 1);
+    doc_attr(SYM_CCY, str_bytes("USD"), no_cuts, 1);
     doc_close(1);
     doc_stag_name(SYM_AMT);
     doc_attr(SYM_CCY, str_bytes("JPY"));
@@ -922,7 +949,7 @@ module tb_gx_prd;
     doc_attr(SYM_REF, '{"a", 8'h0D, 8'h0A, "&", "#", "9", "8", ";", 8'h0D, 8'h0A, " ", "c"});
     doc_close(0);
     doc_stag_name(SYM_AMT);
-    doc_attr(SYM_REF, '{"a", 8'h0D, 8'h0A, "&", "#", "9", "8", ";", 8'h0D}, {}, 0);
+    doc_attr(SYM_REF, '{"a", 8'h0D, 8'h0A, "&", "#", "9", "8", ";", 8'h0D}, no_cuts, 0);
     doc_close(1);
     doc_stag_name(SYM_AMT);
     doc_attr(SYM_ID, '{"&", "#", "1", "2", "0", ";", 8'h0D, 8'h0A, "y", 8'h0D, 8'h0A, "z"});
@@ -953,8 +980,8 @@ module tb_gx_prd;
 
     // Empty values
     doc_stag_name(SYM_DOC);
-    doc_attr(SYM_REF, {});
-    doc_attr(SYM_CCY, {});
+    doc_attr(SYM_REF, no_bytes);
+    doc_attr(SYM_CCY, no_bytes);
     doc_close(0);
     doc_stag_name(SYM_AMT);
     doc_attr(SYM_REF, str_bytes("z"));
@@ -1004,8 +1031,8 @@ module tb_gx_prd;
         doc_close(0);
         for (int t = 0; t < 100; t++) begin
           doc_stag_name(SYM_AMT);
-          doc_attr(SYM_CCY, str_bytes(t % 2 ? "EUR" : "CHF"), {}, 0);
-          if (attrs == 2) doc_attr(SYM_ID, str_bytes("x y z"), {}, 0);
+          doc_attr(SYM_CCY, str_bytes(t % 2 ? "EUR" : "CHF"), no_cuts, 0);
+          if (attrs == 2) doc_attr(SYM_ID, str_bytes("x y z"), no_cuts, 0);
           doc_close(1);
         end
         doc_etag(SYM_DOC);
@@ -1071,6 +1098,7 @@ module tb_gx_prd;
           $display("ERROR: table read after reset returned %h", rdata);
           errors++;
         end
+        tbl_release();
         random_doc();
       end
       run_case($sformatf("reset_mid_traffic_%0d", round));

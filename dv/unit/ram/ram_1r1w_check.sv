@@ -42,10 +42,12 @@ module ram_1r1w_check #(
   bit               hold_known;
   logic [WIDTH-1:0] hold_data;
 
+  // Fill a word 32 bits at a time. The last part-select must stay inside the vector: one
+  // simulator leaves the bits written past the end in storage, where they spoil compares.
   function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
+    logic [WIDTH+31:0] word;
     for (int i = 0; i < WIDTH; i += 32) word[i+:32] = $urandom();
-    return word;
+    return word[WIDTH-1:0];
   endfunction
 
   function automatic int random_addr();

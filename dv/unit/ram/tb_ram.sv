@@ -89,10 +89,14 @@ module tb_ram;
   int failed;
   int cycle = 0;
 
-  // Show progress
+  // Show progress, and end a run whose checks never finish
+  localparam int WATCHDOG_CYCLES = 10000;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle % 1000 == 999) $display("tb_ram: cycle %0d", cycle + 1);
+    if (cycle >= WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: checks not done after %0d cycles", WATCHDOG_CYCLES);
+    end
   end
 
   // Report each shape and the total

@@ -96,6 +96,21 @@ module tb_res;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // End a run that stops making progress: no event, table ack or output word for a long time
+  localparam int WATCHDOG_CYCLES = 50000;
+  int stalled = 0;
+  always @(posedge clk) begin
+    if (!rst_n || (ae_valid && ae_ready) || tbl_ack || (tvalid && tready)) begin
+      stalled <= 0;
+    end else if (stalled >= WATCHDOG_CYCLES) begin
+      $fatal(1,
+             "watchdog: no event, table ack or output word in %0d cycles, %0d passed, %0d failed",
+             WATCHDOG_CYCLES, passed, failed);
+    end else begin
+      stalled <= stalled + 1;
+    end
+  end
+
   function automatic void check(bit ok, string what);
     if (ok) passed++;
     else begin

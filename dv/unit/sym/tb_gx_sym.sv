@@ -367,6 +367,21 @@ module tb_gx_sym;
 
   always @(posedge clk) if (rst_n && gx_sym_credit_ret) credits++;
 
+  // End a run that stops making progress: no token in or out and no table ack for a long time
+  localparam int WATCHDOG_CYCLES = 20000;
+  int stalled = 0;
+  always @(posedge clk) begin
+    if (!rst_n || (gx_lex_tok_valid && gx_sym_tok_ready) || (gx_sym_tok_valid && gx_prd_tok_ready) ||
+        gx_sym_tbl_ack) begin
+      stalled <= 0;
+    end else if (stalled >= WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no token taken or table ack in %0d cycles, %0d passed, %0d failed",
+             WATCHDOG_CYCLES, passed, failed);
+    end else begin
+      stalled <= stalled + 1;
+    end
+  end
+
   // Reference model of the checks, from the interface specification
   bytes_t m_name;
   bit m_drop = 0;
