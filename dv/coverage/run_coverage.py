@@ -19,6 +19,8 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 import regress  # noqa: E402  (test list and file list handling)
 
 SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed\b", re.M)
+SIM_ERROR = re.compile(r"%Error\b")
+ERROR_LIMIT = 1000000
 GOAL_PERCENT = 90.0
 COVER_FILE = "dv/tb/gx_coverage.svh"
 LOCK = threading.Lock()
@@ -109,7 +111,9 @@ def run_test(test, binary, args, known):
     data_path = os.path.join(run_dir, test["name"] + ".dat")
     if os.path.exists(data_path):
         os.remove(data_path)
-    command = [binary, f"+verilator+seed+{test['seed']}",
+    # Let $error count without stopping, so that a failing test still reaches $finish and writes
+    # its coverage file. Every %Error line is counted below instead.
+    command = [binary, f"+verilator+seed+{test['seed']}", f"+verilator+error+limit+{ERROR_LIMIT}",
                f"+verilator+coverage+file+{data_path}"] + test["args"]
     began = time.time()
     try:
@@ -124,6 +128,7 @@ def run_test(test, binary, args, known):
     with open(log_path, "w") as log:
         log.write("# " + " ".join(shlex.quote(w) for w in command) + "\n" + output)
     found = SUMMARY.findall(output)
+    errors = len(SIM_ERROR.findall(output))
     if code != 0:
         why = f"exit code {code}"
     elif not found:
@@ -132,6 +137,8 @@ def run_test(test, binary, args, known):
         why = f"{found[-1][0]} passed, {found[-1][1]} failed"
     elif int(found[-1][0]) == 0:
         why = "no check ran"
+    elif errors:
+        why = f"{errors} error messages from the simulation"
     elif not os.path.exists(data_path):
         why = "no coverage data written"
     else:
@@ -467,11 +474,14 @@ def main():
             snapshot = snapshot_sources(args)
             results, build_failures = build_and_run(args, tests, known)
             failures += build_failures
-        for test, verdict, why, _, log_path in results:
+        for test, verdict, why, data, log_path in results:
             if verdict == "FAIL":
                 failures.append(f"{test['name']} failed ({why}), log {os.path.relpath(log_path, ROOT)}")
             elif verdict == "KNOWN":
-                say(f"known issue {test['name']}: {known[test['name']]}")
+                counted = "its coverage counted" if data else "no coverage file"
+                say(f"known issue {test['name']} ({why}, {counted}): {known[test['name']]}")
+            elif test["name"] in known and not args.merge_only:
+                say(f"{test['name']} is listed as a known issue but passed")
 
         for build in args.builds:
             data_files = [r[3] for r in results if r[0]["build"] == build and r[3]]

@@ -184,7 +184,7 @@ class gx_coverage;
   function void note_traffic();
     input_state = in_document ? InputMidDocument : InputIdle;
     if (out_words > 0) output_state = OutputMidPacket;
-    else if (docs_in > results_out || in_document) output_state = OutputResultsOwed;
+    else if (docs_in > results_out) output_state = OutputResultsOwed;
     else output_state = OutputIdle;
   endfunction
 

@@ -337,6 +337,70 @@ class gx_tests_ctl;
     env.load_queries(sets[0]);
     check_random(per_round, "after the updates");
     enable_cleared_in_document();
+    stop_with_result_owed(1, "DRAIN with a result owed");
+    stop_with_result_owed(0, "ENABLE cleared with a result owed");
+  endtask
+
+  // Wait until every queued document is fully accepted and a result is offered and held
+  task wait_result_offered(string label, output bit offered);
+    offered = 0;
+    repeat (100000) begin
+      @(posedge env.ctl.clk);
+      if (env.driver.idle() && !in_doc && env.monitor.vif.tvalid === 1'b1) begin
+        offered = 1;
+        break;
+      end
+    end
+    if (!offered) fail($sformatf("%s: no result offered at the output", label));
+  endtask
+
+  // Set DRAIN or clear ENABLE between documents while the output holds a result back. The
+  // document queued next must wait for ENABLE, and DRAINED must wait for the held result.
+  task stop_with_result_owed(bit drain, string label);
+    bit [31:0] status;
+    bit offered;
+    longint unsigned held_from;
+    longint unsigned packets_before;
+    env.wait_results();
+    env.driver.set_stimulus(0, 0, 0, 0);
+    env.monitor.backpressure_percent = 100;
+    packets_before = packets_out;
+    void'(send(wide_doc(16, 1), {label, ", result held"}));
+    wait_result_offered(label, offered);
+    if (!offered) begin
+      env.monitor.backpressure_percent = 0;
+      return;
+    end
+    held_from = env.ctl.cycle;
+    env.write_reg(GX_REG_CTRL, drain ? 3 : 0, GX_RESP_OKAY, "CTRL");
+    drain_from = env.ctl.cycle;
+    starts_in_drain = 0;
+    drain_watch = 1;
+    void'(send(wide_doc(16, 1), {label, ", queued behind"}));
+
+    // Hold the result for more than 64 cycles and check that DRAINED stays clear
+    while (env.ctl.cycle < held_from + 100) begin
+      read_status(status);
+      if (status[0]) fail($sformatf("%s: DRAINED set with a result held at the output", label));
+      if (status[2]) fail($sformatf("%s: ACCEPTING set after the CTRL write", label));
+    end
+    if (packets_out != packets_before || in_packet)
+      fail($sformatf("%s: result words taken while tready was low", label));
+
+    // Release the output; DRAINED follows the last result, and the next document waits
+    env.monitor.backpressure_percent = 0;
+    while (packets_out == packets_before) @(posedge env.ctl.clk);
+    wait_drained();
+    if (in_packet || packets_out != docs_ended)
+      fail($sformatf("%s: DRAINED with %0d of %0d results out", label, packets_out, docs_ended));
+    wait_cycles(100);
+    if (starts_in_drain > 0 || docs_started != docs_ended)
+      fail($sformatf("%s: the queued document started before ENABLE", label));
+    drain_watch = 0;
+    $display("[%0d] %s: result held for %0d cycles, DRAINED after it left", env.ctl.cycle, label,
+             env.ctl.cycle - held_from);
+    env.enable();
+    env.wait_results();
   endtask
 
   // Clear ENABLE inside a document and try table writes: they must be refused and change nothing
@@ -631,6 +695,68 @@ class gx_tests_ctl;
     void'(send(wide_doc(48, 1), "wide document after the table load reset"));
     check_random(checked, "after the table load reset");
     check_since_reset(checked + 1, "table load reset");
+
+    // Reset with the input idle and a result owed
+    env.load_queries(set_a);
+    reset_with_result_owed("owed result reset");
+    recover_at_ready(wide_doc(48, 1), "owed result reset");
+    check_random(checked, "after the owed result reset");
+    check_since_reset(checked + 1, "owed result reset");
+
+    // Reset with a document and a result packet both part way
+    reset_in_both_streams(long_doc, "two-stream reset");
+    recover_at_ready(wide_doc(48, 1), "two-stream reset");
+    check_random(checked, "after the two-stream reset");
+    check_since_reset(checked + 1, "two-stream reset");
+  endtask
+
+  // Hold the output back and reset once a document is fully in and its result is offered
+  task reset_with_result_owed(string label);
+    bit offered;
+    longint unsigned packets_before;
+    env.wait_results();
+    env.driver.set_stimulus(0, 0, 0, 0);
+    env.monitor.backpressure_percent = 100;
+    packets_before = packets_out;
+    void'(send(wide_doc(48, 1), {label, ", result owed"}));
+    wait_result_offered(label, offered);
+    if (!offered) $fatal(1, "%s: no result to hold", label);
+    wait_cycles(20);
+    if (packets_out != packets_before || in_packet)
+      fail($sformatf("%s: result words taken while tready was low", label));
+    reset_block(label);
+    env.driver.set_stimulus(20, 10, 5, 10);
+    env.monitor.backpressure_percent = 20;
+  endtask
+
+  // Let two words of a result out, then reset while the next document is partly accepted
+  task reset_in_both_streams(gx_bytes_t doc, string label);
+    longint unsigned ended_before;
+    env.wait_results();
+    env.driver.set_stimulus(0, 50, 0, 0);
+    env.monitor.backpressure_percent = 100;
+    ended_before = docs_ended;
+    void'(send(wide_doc(48, 1), {label, ", packet cut"}));
+    void'(send(doc, {label, ", document cut"}));
+    repeat (100000) begin
+      if (env.monitor.vif.tvalid === 1'b1) break;
+      @(posedge env.ctl.clk);
+    end
+    env.monitor.backpressure_percent = 0;
+    repeat (100000) begin
+      if (in_packet && packet_words >= 2) break;
+      @(posedge env.ctl.clk);
+    end
+    env.monitor.backpressure_percent = 100;
+    repeat (100000) begin
+      if (in_packet && in_doc && docs_ended > ended_before) break;
+      @(posedge env.ctl.clk);
+    end
+    if (!(in_packet && in_doc && docs_ended > ended_before))
+      $fatal(1, "%s: no packet and document part way together", label);
+    reset_block(label);
+    env.driver.set_stimulus(20, 10, 5, 10);
+    env.monitor.backpressure_percent = 20;
   endtask
 
   // Write half of an image, then reset while a table write waits for its response
