@@ -46,7 +46,7 @@ module tb_gx_nfa;
   } step_t;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   always #1 clk = ~clk;
 
   // Tag events
@@ -587,6 +587,25 @@ module tb_gx_nfa;
   int stk_pre_reset_depth[$];
   bit stk_reset_seen;
 
+  // End a run that stops making progress: busy, yet no event in or out and no table ack.
+  // The limit sits above the post-reset sweep, during which nothing moves either.
+  localparam int WATCHDOG_CYCLES = 50000;
+  int stalled = 0;
+  always @(posedge clk) begin
+    if (!rst_n || !gx_stk_ready || (gx_prd_te_valid && gx_nfa_te_ready) ||
+        (gx_nfa_ae_valid && gx_res_ae_ready) || gx_nfa_tbl_ack ||
+        (gx_nfa_idle && gx_stk_idle && !gx_prd_te_valid)) begin
+      stalled <= 0;
+    end else if (stalled >= WATCHDOG_CYCLES) begin
+      $display("  FAIL watchdog: busy for %0d cycles with no event taken or sent", WATCHDOG_CYCLES);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $error("gx_nfa unit test stopped by its watchdog");
+      $finish;
+    end else begin
+      stalled <= stalled + 1;
+    end
+  end
+
   bit trace = 0;
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -676,6 +695,10 @@ module tb_gx_nfa;
     stk_reset_seen <= u_stk.gx_stk_v_s3 && u_stk.gx_stk_reset_s3;
   end
 
+  // Accept backpressure
+  int ae_stall = 0;
+  bit ae_random = 0;
+
   // Latency from DOC_END in to DOC_END out
   int doc_in_times[$];
   int doc_lat_min = 1 << 30;
@@ -685,7 +708,7 @@ module tb_gx_nfa;
       doc_in_times.push_back(cycle);
     if (gx_nfa_ae_valid && gx_res_ae_ready && gx_nfa_ae_kind == GX_AE_DOC_END &&
         doc_in_times.size() != 0) begin
-      int latency = cycle - doc_in_times.pop_front();
+      automatic int latency = cycle - doc_in_times.pop_front();
       if (!ae_random && latency < doc_lat_min) doc_lat_min <= latency;
       if (!ae_random && latency > doc_lat_max) doc_lat_max <= latency;
     end
@@ -738,8 +761,6 @@ module tb_gx_nfa;
     end
   endtask
 
-  int ae_stall = 0;
-  bit ae_random = 0;
   always @(posedge clk) begin
     if (ae_random) gx_res_ae_ready <= ($urandom % 100) >= ae_stall;
     else gx_res_ae_ready <= 1'b1;
@@ -1266,6 +1287,10 @@ module tb_gx_nfa;
   initial begin
     trace = $test$plusargs("trace");
     $display("gx_nfa unit test, %0d lanes, generation width %0d", GX_LANES, GEN_W);
+
+    // Assert reset on an edge so that the reset branches run, not the start values
+    @(posedge clk);
+    rst_n <= 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     while (!gx_stk_ready) @(posedge clk);

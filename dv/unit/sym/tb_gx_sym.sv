@@ -30,7 +30,7 @@ module tb_gx_sym;
 
   // Clock and reset
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   always #1 clk = ~clk;
 
   // Device ports
@@ -863,6 +863,54 @@ module tb_gx_sym;
     settle_and_compare("MISMATCH: known, unknown, equal-CRC unknown pair passes, known pairs fail");
   endtask
 
+  // Send one document and check idle on the cycle after its last token leaves
+  task automatic idle_after_doc(string what);
+    int left = 0;
+    int guard = 0;
+    while (left < exp_q.size() && guard < 2000) begin
+      @(posedge clk);
+      guard++;
+      if (gx_sym_tok_valid && gx_prd_tok_ready) left++;
+    end
+    @(posedge clk);
+    check(left == exp_q.size() && gx_sym_idle === 1'b1, $sformatf(
+          "idle after a document: %s, idle the cycle after its last token", what));
+    settle_and_compare({"idle after a document: ", what});
+  endtask
+
+  // A document end reads nothing from the tag stack, so the block is idle as soon as it leaves
+  task automatic test_idle_after_doc();
+    int unsigned gap = in_gap_pct;
+    int unsigned stall = out_stall_pct;
+    in_gap_pct = 0;
+    out_stall_pct = 0;
+    repeat (4) @(posedge clk);
+
+    stag(k_short, 0);
+    stag(k_b1a, 0);
+    etag(k_b1a);
+    etag(k_short);
+    doc_end();
+    idle_after_doc("nested elements");
+
+    stag(k_short, 0);
+    stag(k_b1a, 0);
+    stag(k_lasta, 0);
+    doc_end();
+    idle_after_doc("three elements left open");
+
+    stag(k_short, 0);
+    etag(k_b1a);
+    doc_end();
+    idle_after_doc("MISMATCH");
+
+    doc_end();
+    idle_after_doc("no element");
+
+    in_gap_pct = gap;
+    out_stall_pct = stall;
+  endtask
+
   task automatic test_dupattr();
     bytes_t v = str_bytes("EUR");
     stag(k_short, 1);
@@ -1107,10 +1155,24 @@ module tb_gx_sym;
     $display("[0] tb_gx_sym: GX_W %0d, %0d buckets a bank, depth %0d", GX_W, GX_NHBKT, GX_DEPTH);
     build_names();
     fill_table();
+
+    // Assert reset on an edge so that the reset branches run, not the start values
+    @(posedge clk);
+    rst_n <= 1'b0;
     repeat (5) @(posedge clk);
+    check(gx_sym_idle === 1'b1, "reset: idle while reset is asserted");
     rst_n <= 1'b1;
-    repeat (5) @(posedge clk);
-    check(gx_sym_idle, "reset: idle after reset");
+
+    // Watch idle on every cycle after the release
+    begin
+      automatic int busy_cycles = 0;
+      repeat (5) begin
+        @(posedge clk);
+        if (gx_sym_idle !== 1'b1) busy_cycles++;
+      end
+      check(busy_cycles == 0, $sformatf(
+            "reset: idle on each of the 5 cycles after release, %0d not idle", busy_cycles));
+    end
     load_table();
     test_readback();
 
@@ -1118,6 +1180,7 @@ module tb_gx_sym;
     out_stall_pct = 20;
     test_names();
     test_mismatch();
+    test_idle_after_doc();
     test_dupattr();
     test_depth(0);
     test_depth(1);
