@@ -318,6 +318,47 @@ task automatic run_throughput(int count, real floor);
   else passed++;
 endtask
 
+// Stop taking tokens during a long document of full beats and check the bytes held in the
+// ingress once the input stands. The large build reopens tready while the queue count plus the
+// beat in flight is at most 12, so the 16-byte queue fills and the group register holds one
+// more group. Bytes discarded after a mark in earlier phases never leave, so they are set aside.
+// The small build holds at most six queued bytes and its one-byte group.
+task automatic run_stall_fill();
+  gx_case_t one[$];
+  string t = "<r>";
+  int held = -1;
+  int steady = 0;
+  int dropped = ing_bytes_in - ing_bytes_out;
+  while (t.len() < 600) t = {t, "<e a='v'/>"};
+  one.push_back(mk("stall fill", {t, "</r>"}));
+  hole_pct  = 0;
+  idle_pct  = 0;
+  ready_pct = 0;
+  fork
+    run_cases(one);
+    begin
+      while (steady < 100) begin
+        @(posedge clk);
+        if (!s_axis_tready && ing_bytes_in - ing_bytes_out - dropped == held) begin
+          steady++;
+        end else begin
+          held   = ing_bytes_in - ing_bytes_out - dropped;
+          steady = 0;
+        end
+      end
+      $display("stall fill: %0d bytes held in the ingress with the token stream stopped", held);
+      if (GX_W == 4 && held != 16 + GX_W) begin
+        fail($sformatf("stall fill held %0d bytes, expected %0d", held, 16 + GX_W));
+      end else if (GX_W == 1 && held > 6 + GX_W) begin
+        fail($sformatf("stall fill held %0d bytes, expected at most %0d", held, 6 + GX_W));
+      end else begin
+        passed++;
+      end
+      ready_pct = 100;
+    end
+  join
+endtask
+
 task automatic run_all();
   gx_case_t cases[$];
   string s[$];
@@ -387,6 +428,10 @@ task automatic run_all();
   accept_low_pct = 40;
   run_random(40, 20);
   accept_low_pct = 0;
+  $display("  %0d passed, %0d failed so far", passed, failed);
+
+  $display("phase: ingress fill with the token stream stopped");
+  run_stall_fill();
   $display("  %0d passed, %0d failed so far", passed, failed);
 
   $display("phase: throughput");

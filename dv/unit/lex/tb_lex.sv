@@ -149,6 +149,15 @@ module tb_lex;
     $error("FAIL %s", msg);
   endfunction
 
+  // Check that the unit holds nothing, as it must in reset and before the first beat
+  task automatic check_idle(string when);
+    if (gx_lex_idle !== 1'b1) begin
+      fail($sformatf("gx_lex_idle is %b %s", gx_lex_idle, when));
+    end else begin
+      passed++;
+    end
+  endtask
+
   // Queue a document: the model gives the full record list; a hand result overrides nothing
   // and is compared with the model's exception
   function automatic void plan(gx_case_t c, ref byte unsigned doc[$]);
@@ -211,6 +220,18 @@ module tb_lex;
     docs_sent++;
     bytes_total += doc.size();
   endtask
+
+  // Count the bytes taken into the ingress and the bytes it hands on in groups
+  int ing_bytes_in = 0;
+  int ing_bytes_out = 0;
+  always @(posedge clk) begin
+    if (rst_n && s_axis_tvalid && s_axis_tready) begin
+      ing_bytes_in <= ing_bytes_in + $countones(s_axis_tkeep);
+    end
+    if (rst_n && gx_ing_grp_valid && gx_lex_grp_ready) begin
+      ing_bytes_out <= ing_bytes_out + int'(gx_ing_grp_count);
+    end
+  end
 
   // Compare the group stream with the bytes sent, up to a mark
   int grp_doc = 0;
@@ -446,8 +467,12 @@ module tb_lex;
     #1 rst_n = 0;
     repeat (5) @(posedge clk);
     if (s_axis_tready !== 1'b0) fail("tready high during reset");
+    check_idle("in reset");
     rst_n <= 1;
-    repeat (3) @(posedge clk);
+    repeat (3) begin
+      @(posedge clk);
+      check_idle("after reset");
+    end
     run_all();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
