@@ -202,3 +202,16 @@ quarter and a fifth, or when the corpus leaves its size or depth range. The
 output carries two query IDs a cycle, so a document with more IDs than twice
 its input cycles delays the next header whatever the design does. Read the
 latency figures beside the ``matches:`` lines for that reason.
+
+Proofs, coverage and planted faults
+-----------------------------------
+
+``make formal`` proves properties of gx_ing, gx_lex and gx_csr at the small
+build's sizes, and the same properties run as concurrent assertions with the
+unit tests (``dv/formal/README.rst`` gives each proof's mode and depth).
+``make coverage`` runs the unit and top-level tests under Verilator and
+reports line and branch coverage of the RTL and the test plan's cover points
+(``dv/coverage/README.rst``, with every exclusion and its reason in
+``dv/coverage/exclusions.txt``). ``make mutants`` applies each of the 30
+planted faults of ``dv/mutants/mutants.tsv`` to a copy of the RTL and runs
+the test named in its row (``dv/mutants/README.rst``).
