@@ -708,6 +708,32 @@ class gx_tests_ctl;
     recover_at_ready(wide_doc(48, 1), "two-stream reset");
     check_random(checked, "after the two-stream reset");
     check_since_reset(checked + 1, "two-stream reset");
+
+    // Reset with a document part way and an earlier result owed
+    reset_doc_with_result_owed(long_doc, "owed result and document reset");
+    recover_at_ready(wide_doc(48, 1), "owed result and document reset");
+    check_random(checked, "after the owed result and document reset");
+    check_since_reset(checked + 1, "owed result and document reset");
+  endtask
+
+  // Hold a finished document's result back, then reset while the next document is partly in
+  task reset_doc_with_result_owed(gx_bytes_t doc, string label);
+    bit offered;
+    env.wait_results();
+    env.driver.set_stimulus(0, 50, 0, 0);
+    env.monitor.backpressure_percent = 100;
+    void'(send(wide_doc(48, 1), {label, ", result owed"}));
+    wait_result_offered(label, offered);
+    if (!offered) $fatal(1, "%s: no result to hold", label);
+    void'(send(doc, {label, ", document cut"}));
+    repeat (100000) begin
+      if (env.driver.busy && env.driver.current_sent >= 100) break;
+      @(posedge env.ctl.clk);
+    end
+    if (!in_doc || in_packet) $fatal(1, "%s: no document part way with the result held", label);
+    reset_block(label);
+    env.driver.set_stimulus(20, 10, 5, 10);
+    env.monitor.backpressure_percent = 20;
   endtask
 
   // Hold the output back and reset once a document is fully in and its result is offered
