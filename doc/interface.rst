@@ -23,8 +23,11 @@ Two builds share one RTL source. The define ``GX_BUILD_LARGE`` or
    * - NFA states
      - 16,384
      - 2,048
+   * - NFA banks
+     - 8
+     - 2
    * - Transition buckets per bank (four entries each)
-     - 8,192
+     - 2,048
      - 1,024
    * - Name symbols
      - 8,192
@@ -426,6 +429,10 @@ writes to an unused or read-only address are ignored. Both answer OKAY.
      - ``CHAIN_LIMIT``
      - RO
      - 64
+   * - 0x03C
+     - ``CAP_NFA_BANKS``
+     - RO
+     - Number of NFA banks
    * - 0x040
      - ``CTRL``
      - RW
@@ -530,8 +537,8 @@ Clearing ``DRAIN`` with ``ENABLE`` set starts accepting again.
 Table accesses (``TBL_CMD``) and writes to ``START_STATE``, ``ACCEPT_COUNT``
 and ``DOC_LIMIT`` are performed only while ``DRAINED`` is set. Otherwise they
 get SLVERR, change nothing and count in ``CNT_REJECTED``. A table access with
-a select above 11 or an address at or past the table's size also gets SLVERR
-and counts. ``TBL_SEL``, ``TBL_ADDR`` and ``TBL_DATA`` can be written at any
+a select above 11, select 7 or 9, or an address at or past the table's size
+also gets SLVERR and counts. ``TBL_SEL``, ``TBL_ADDR`` and ``TBL_DATA`` can be written at any
 time.
 
 The write response of ``TBL_CMD`` is returned once the access is complete, so
@@ -661,7 +668,12 @@ A transition target is a 16-bit (13-bit) field: bit 0 valid, bit 1 the dedup
 mark, and the state number above. The mark must be set on every reference to
 a descendant state and to the target of a copied transition, and only there.
 
-.. list-table:: State header, select 6 for even states and 7 for odd states, at address ``state / 2``
+The NFA tables are split into banks by the low bits of the state number.
+State ``s`` belongs to bank ``s mod B``, where ``B`` is the number of NFA banks
+(``CAP_NFA_BANKS``), and both its header and its transitions sit in that
+bank.
+
+.. list-table:: State header, select 6, at address ``state``
    :header-rows: 1
 
    * - Bits
@@ -698,15 +710,17 @@ a descendant state and to the target of a copied transition, and only there.
    * - 72:57 (57:45)
      - second target
 
-The transitions of an even state sit in bank 0 (select 8) and those of an odd
-state in bank 1 (select 9). A transition bucket holds four entries, entry
-``k`` at bits ``73k + 72 : 73k`` (``58k + 57 : 58k``), and the overflow bit at
-bit 292 (232). A probe for state ``s`` and symbol ``y`` starts at bucket
-``h = c[12:0]`` (``c[9:0]``), where ``c`` is the CRC-32C of the four bytes
-``s[7:0]``, ``s[15:8]``, ``y[7:0]``, ``y[15:8]`` with both zero-extended to
-16 bits. It reads bucket ``h``, then ``h + 1`` and onward, modulo the bucket
-count, for as long as the bucket just read has its overflow bit set, and it
-reads at most 64 buckets. Every valid entry read whose state and symbol equal
+The transitions are select 8. Bucket ``h`` of bank ``b`` is at address
+``b * N + h``, where ``N`` is the number of transition buckets per bank
+(``CAP_TRANS_BUCKETS``), and the transitions of state ``s`` sit in bank
+``s mod B``. A transition bucket holds four entries, entry ``k`` at bits
+``73k + 72 : 73k`` (``58k + 57 : 58k``), and the overflow bit at bit 292
+(232). A probe for state ``s`` and symbol ``y`` starts at bucket
+``h = c[10:0]`` (``c[9:0]``) of the state's bank, where ``c`` is the CRC-32C
+of the four bytes ``s[7:0]``, ``s[15:8]``, ``y[7:0]``, ``y[15:8]`` with both
+zero-extended to 16 bits. It reads bucket ``h``, then ``h + 1`` and onward,
+modulo ``N`` within the same bank, for as long as the bucket just read has
+its overflow bit set, and it reads at most 64 buckets. Every valid entry read whose state and symbol equal
 the probe's contributes when its predicate key is none or a predicate that the
 element satisfies. The same (state, symbol, predicate key) must not appear
 twice.
@@ -726,7 +740,10 @@ root element is the start state alone. Every state in the next set whose
 number is below ``ACCEPT_COUNT`` is an accepting state and adds its query
 list to the result. The active-state entries hold the start state and the
 next set of every open non-empty element, and an element whose next set does
-not fit gets ACTIVE.
+not fit gets ACTIVE. The count is exact in states. The block stores each set
+padded to whole words of eight (large) or two (small) states, and it holds
+enough words for the padding of every open set at the nesting limit, so the
+padding never causes ACTIVE and never costs an entry.
 
 Accept map (select 10) and query list (select 11)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

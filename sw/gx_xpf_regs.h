@@ -17,6 +17,7 @@
 #define GX_XPF_CAP_DEPTH             0x030u
 #define GX_XPF_CAP_ACTIVE            0x034u
 #define GX_XPF_CHAIN_LIMIT           0x038u
+#define GX_XPF_CAP_NFA_BANKS         0x03Cu
 
 #define GX_XPF_ID_VALUE              0x47585046u
 #define GX_XPF_VERSION_VALUE         0x00010000u
@@ -77,10 +78,8 @@
 #define GX_XPF_TBL_PRED_HASH0        3u
 #define GX_XPF_TBL_PRED_HASH1        4u
 #define GX_XPF_TBL_PRED_VALUE        5u
-#define GX_XPF_TBL_NFA_HDR0          6u
-#define GX_XPF_TBL_NFA_HDR1          7u
-#define GX_XPF_TBL_NFA_TRANS0        8u
-#define GX_XPF_TBL_NFA_TRANS1        9u
+#define GX_XPF_TBL_NFA_HDR           6u
+#define GX_XPF_TBL_NFA_TRANS         8u
 #define GX_XPF_TBL_ACCEPT_MAP        10u
 #define GX_XPF_TBL_QUERY_LIST        11u
 #define GX_XPF_TBL_COUNT             12u
@@ -252,7 +251,7 @@
 #define GX_XPF_TGT_W_LARGE           16
 #define GX_XPF_TGT_W_SMALL           13
 
-/* State header (selects 6 and 7, address state / 2) */
+/* State header (select 6, address state) */
 #define GX_XPF_HDR_NAMED_LSB         0
 #define GX_XPF_HDR_PWILD_LSB         1
 #define GX_XPF_HDR_SELF_LSB          2
@@ -264,7 +263,7 @@
 #define GX_XPF_HDR_W_LARGE           51
 #define GX_XPF_HDR_W_SMALL           42
 
-/* Transition entry, four to a bucket (selects 8 and 9) */
+/* Transition entry, four to a bucket (select 8, address bank * buckets + bucket) */
 #define GX_XPF_TE_VALID_LSB          0
 #define GX_XPF_TE_STATE_LSB          1
 #define GX_XPF_TE_STATE_W_LARGE      14

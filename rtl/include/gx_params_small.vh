@@ -12,6 +12,9 @@ localparam GX_NHBKT      = 256;
 localparam GX_NSTORE     = 2048;
 localparam GX_PBKT       = 64;
 localparam GX_TBKT       = 1024;
+localparam GX_NBANKS     = 2;
+localparam GX_SPW        = 2;
+localparam GX_DBANKS     = 2;
 
 // Widths of the sizes above
 localparam GX_QID_W      = 9;
@@ -24,4 +27,5 @@ localparam GX_NHBKT_W    = 8;
 localparam GX_NSTORE_W   = 11;
 localparam GX_PBKT_W     = 6;
 localparam GX_TBKT_W     = 10;
+localparam GX_NBANK_W    = 1;
 localparam GX_L2_W       = 3;
