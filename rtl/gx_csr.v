@@ -81,6 +81,7 @@ module gx_csr (
   localparam [GX_CSR_WORD_W-1:0] GX_CSR_W_CAP_DEPTH = 10'h00C;
   localparam [GX_CSR_WORD_W-1:0] GX_CSR_W_CAP_ACTIVE = 10'h00D;
   localparam [GX_CSR_WORD_W-1:0] GX_CSR_W_CHAIN_LIMIT = 10'h00E;
+  localparam [GX_CSR_WORD_W-1:0] GX_CSR_W_CAP_NFA_BANKS = 10'h00F;
   localparam [GX_CSR_WORD_W-1:0] GX_CSR_W_CTRL = 10'h010;
   localparam [GX_CSR_WORD_W-1:0] GX_CSR_W_STATUS = 10'h011;
   localparam [GX_CSR_WORD_W-1:0] GX_CSR_W_START_STATE = 10'h012;
@@ -108,8 +109,8 @@ module gx_csr (
   localparam [GX_TBL_ADDR_W-1:0] GX_CSR_SIZE_NAME_STORE = GX_NSTORE;
   localparam [GX_TBL_ADDR_W-1:0] GX_CSR_SIZE_PRED_HASH = GX_PBKT;
   localparam [GX_TBL_ADDR_W-1:0] GX_CSR_SIZE_PRED_VALUE = GX_PREDS;
-  localparam [GX_TBL_ADDR_W-1:0] GX_CSR_SIZE_NFA_HDR = GX_STATES / 2;
-  localparam [GX_TBL_ADDR_W-1:0] GX_CSR_SIZE_NFA_TRANS = GX_TBKT;
+  localparam [GX_TBL_ADDR_W:0] GX_CSR_SIZE_NFA_HDR = GX_STATES;
+  localparam [GX_TBL_ADDR_W:0] GX_CSR_SIZE_NFA_TRANS = GX_NBANKS * GX_TBKT;
   localparam [GX_TBL_ADDR_W-1:0] GX_CSR_SIZE_ACCEPT_MAP = GX_QUERIES;
   localparam [GX_TBL_ADDR_W-1:0] GX_CSR_SIZE_QUERY_LIST = GX_QUERIES;
 
@@ -282,9 +283,8 @@ module gx_csr (
       GX_TBL_PRED_HASH0, GX_TBL_PRED_HASH1:
       gx_csr_addr_ok = gx_csr_tbl_addr_q < GX_CSR_SIZE_PRED_HASH;
       GX_TBL_PRED_VALUE: gx_csr_addr_ok = gx_csr_tbl_addr_q < GX_CSR_SIZE_PRED_VALUE;
-      GX_TBL_NFA_HDR0, GX_TBL_NFA_HDR1: gx_csr_addr_ok = gx_csr_tbl_addr_q < GX_CSR_SIZE_NFA_HDR;
-      GX_TBL_NFA_TRANS0, GX_TBL_NFA_TRANS1:
-      gx_csr_addr_ok = gx_csr_tbl_addr_q < GX_CSR_SIZE_NFA_TRANS;
+      GX_TBL_NFA_HDR: gx_csr_addr_ok = {1'b0, gx_csr_tbl_addr_q} < GX_CSR_SIZE_NFA_HDR;
+      GX_TBL_NFA_TRANS: gx_csr_addr_ok = {1'b0, gx_csr_tbl_addr_q} < GX_CSR_SIZE_NFA_TRANS;
       GX_TBL_ACCEPT_MAP: gx_csr_addr_ok = gx_csr_tbl_addr_q < GX_CSR_SIZE_ACCEPT_MAP;
       GX_TBL_QUERY_LIST: gx_csr_addr_ok = gx_csr_tbl_addr_q < GX_CSR_SIZE_QUERY_LIST;
       default: gx_csr_addr_ok = 1'b0;
@@ -593,6 +593,7 @@ module gx_csr (
       GX_CSR_W_CAP_DEPTH: gx_csr_read_value = GX_DEPTH;
       GX_CSR_W_CAP_ACTIVE: gx_csr_read_value = GX_ACTIVE;
       GX_CSR_W_CHAIN_LIMIT: gx_csr_read_value = GX_CHAIN_LIMIT;
+      GX_CSR_W_CAP_NFA_BANKS: gx_csr_read_value = GX_NBANKS;
       GX_CSR_W_CTRL:
       gx_csr_read_value = {{(GX_CSR_DATA_W - 2) {1'b0}}, gx_csr_drain_q, gx_csr_enable_q};
       GX_CSR_W_STATUS:

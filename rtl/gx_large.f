@@ -17,6 +17,7 @@ rtl/gx_prd_dec.v
 rtl/gx_prd.v
 rtl/gx_nfa_lane.v
 rtl/gx_nfa_out.v
+rtl/gx_nfa_col.v
 rtl/gx_nfa.v
 rtl/gx_stk.v
 rtl/gx_res_out.v

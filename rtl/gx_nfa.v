@@ -58,27 +58,23 @@ module gx_nfa (
   `include "gx_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam SPW = 2 * GX_LANES;
+  localparam SPW = GX_SPW;
+  localparam NSTEP = 4;
+  localparam STEP_W = 2;
   localparam SLOTS = 12;
   localparam GROUP_W = SLOTS * GX_TGT_W;
   localparam NPRED = 32;
   localparam USED_W = GX_ACT_W + 1;
   localparam SEQ_W = 2;
-  localparam GI_W = 4;
-  localparam PC_WORDS = 4;
-  localparam PC_IW = 2;
-  localparam SLOT_IW = (SPW == 4) ? 2 : 1;
-  localparam DOC_W = 4;
-  localparam CNT_W = 16;
+  localparam PC_WORDS = 16;
+  localparam PC_IW = 4;
   localparam TQ_W = 3 + GX_SYM_W + GX_PRED_W + 1 + GX_OFF_W + 2 + 4;
-  localparam BQ_DEPTH = 8;
-  localparam BQ_W = 2 + 1 + 1 + GX_OFF_W + 2 + 4;
-  localparam AQ_DEPTH = 32;
-  localparam AQ_IW = 5;
-  localparam OC_DEPTH = 4;
-  localparam OC_W = 1 + 1 + GX_OFF_W + 2 * CNT_W + DOC_W;
-  localparam OBS_DEPTH = 8;
-  localparam OBS_IW = 3;
+  localparam BQ_W = 2 + STEP_W + 1 + GX_OFF_W + 2 + 4;
+  localparam OWE_W = 4;
+  localparam BANKS = GX_NBANKS / GX_LANES;
+  localparam LANE_W = GX_NBANK_W - ((BANKS == 2) ? 1 : 0);
+  localparam [GX_STATE_W-1:0] LANE_MASK = GX_LANES - 1;
+  localparam [GX_NBANK_W-1:0] BANK_LANE_MASK = GX_LANES - 1;
 
   localparam [1:0] BQ_STEP = 2'd0;
   localparam [1:0] BQ_POP = 2'd1;
@@ -121,18 +117,18 @@ module gx_nfa (
   /* verilator lint_on UNUSEDSIGNAL */
   output reg gx_nfa_tbl_ack;
   output reg [GX_TBL_DATA_W-1:0] gx_nfa_tbl_rdata;
-  output reg gx_nfa_credit_ret;
+  output wire gx_nfa_credit_ret;
   output reg gx_nfa_idle;
-  output reg gx_nfa_table_fault;
-  output reg gx_nfa_op_valid;
+  output wire gx_nfa_table_fault;
+  output wire gx_nfa_op_valid;
   input wire gx_stk_op_ready;
-  output reg gx_nfa_op_begin;
-  output reg gx_nfa_op_commit;
-  output reg gx_nfa_op_pop;
-  output reg gx_nfa_op_reset;
-  output reg [SPW-1:0] gx_nfa_op_mask;
-  output reg [SPW-1:0] gx_nfa_op_marks;
-  output reg [SPW*GX_STATE_W-1:0] gx_nfa_op_states;
+  output wire gx_nfa_op_begin;
+  output wire gx_nfa_op_commit;
+  output wire gx_nfa_op_pop;
+  output wire gx_nfa_op_reset;
+  output wire [SPW-1:0] gx_nfa_op_mask;
+  output wire [SPW-1:0] gx_nfa_op_marks;
+  output wire [SPW*GX_STATE_W-1:0] gx_nfa_op_states;
   input wire gx_stk_cm_valid;
   input wire gx_stk_cm_ovf;
   input wire [USED_W-1:0] gx_stk_cm_count;
@@ -192,103 +188,92 @@ module gx_nfa (
 
   // Front state
   reg [GX_DEPTH_W-1:0] gx_nfa_fr_depth_q;
-  reg gx_nfa_fr_parity_q;
+  reg [STEP_W-1:0] gx_nfa_fr_step_q;
   reg gx_nfa_fr_newest_q;
   reg [SEQ_W-1:0] gx_nfa_fr_seq_q;
-  reg [DOC_W-1:0] gx_nfa_fr_doc_q;
-  reg [1:0] gx_nfa_pb_busy_q;
-  reg [5:0] gx_nfa_pb_count_q[0:1];
-  reg [NPRED*GX_PRED_W-1:0] gx_nfa_pb_ids_q[0:1];
-  reg [GX_SYM_W-1:0] gx_nfa_pb_sym_q[0:1];
-  reg [1:0] gx_nfa_is_done_q;
+  reg gx_nfa_fr_drop_q;
+  reg [OWE_W-1:0] gx_nfa_ends_owed_q;
+  reg [OWE_W-1:0] gx_nfa_commits_owed_q;
+  reg [NSTEP-1:0] gx_nfa_pb_busy_q;
+  reg [5:0] gx_nfa_pb_count_q[0:NSTEP-1];
+  reg [NPRED*GX_PRED_W-1:0] gx_nfa_pb_ids_q[0:NSTEP-1];
+  reg [GX_SYM_W-1:0] gx_nfa_pb_sym_q[0:NSTEP-1];
+  reg [NSTEP-1:0] gx_nfa_is_done_q;
   reg gx_nfa_is_active_q;
-  reg gx_nfa_is_parity_q;
+  reg [STEP_W-1:0] gx_nfa_is_step_q;
   reg gx_nfa_is_stk_q;
   reg gx_nfa_is_pc_q;
   reg gx_nfa_is_wvalid_q;
   reg [SPW-1:0] gx_nfa_is_mask_q;
   reg [SPW*GX_STATE_W-1:0] gx_nfa_is_states_q;
   reg gx_nfa_is_last_q;
-  reg gx_nfa_is_started_q;
-  reg [CNT_W-1:0] gx_nfa_st_count_q[0:1];
-  reg [CNT_W-1:0] gx_nfa_st_probes_q[0:1];
 
-  // Back state seen by the front
-  reg gx_nfa_drop_v_q;
-  reg [DOC_W-1:0] gx_nfa_drop_doc_q;
-  reg [DOC_W-1:0] gx_nfa_bk_doc_q;
-  reg [3:0] gx_nfa_bq_count_q;
-  wire gx_nfa_bq_room = gx_nfa_bq_count_q != BQ_DEPTH;
+  // Back signals seen by the front
+  wire gx_nfa_bq_room;
+  wire gx_nfa_step_close;
+  wire [STEP_W-1:0] gx_nfa_take_step;
+  wire gx_nfa_fail_now;
+  wire gx_nfa_doc_done;
+  wire gx_nfa_col_busy;
 
   // Handle the head tag event
-  wire gx_nfa_fr_drop = gx_nfa_drop_v_q && gx_nfa_drop_doc_q == gx_nfa_fr_doc_q;
-  wire gx_nfa_fr_p = gx_nfa_fr_parity_q;
-  wire gx_nfa_ev_pred_ok = gx_nfa_ev_valid && gx_nfa_ev_kind == GX_TE_PRED && !gx_nfa_fr_drop &&
-      !gx_nfa_pb_busy_q[gx_nfa_fr_p];
+  wire [STEP_W-1:0] gx_nfa_fr_s = gx_nfa_fr_step_q;
+  wire gx_nfa_ev_pred_ok = gx_nfa_ev_valid && gx_nfa_ev_kind == GX_TE_PRED && !gx_nfa_fr_drop_q &&
+      !gx_nfa_pb_busy_q[gx_nfa_fr_s];
 
   // A predicate past the 32nd is dropped rather than stalling the queue
-  wire gx_nfa_pred_write = gx_nfa_ev_pred_ok && !gx_nfa_pb_count_q[gx_nfa_fr_p][5];
+  wire gx_nfa_pred_write = gx_nfa_ev_pred_ok && !gx_nfa_pb_count_q[gx_nfa_fr_s][5];
+
+  // A first child waits until its parent's commit has left for the stack, and then takes
+  // the parent's words from the stack's forwarding buffer
+  wire gx_nfa_parent_open = gx_nfa_fr_newest_q && gx_nfa_commits_owed_q != {OWE_W{1'b0}};
   wire gx_nfa_ev_start = gx_nfa_ev_valid && gx_nfa_ev_kind == GX_TE_START;
-  wire gx_nfa_launch = gx_nfa_ev_start && !gx_nfa_fr_drop && !gx_nfa_is_active_q &&
-      !gx_nfa_pb_busy_q[gx_nfa_fr_p] && gx_nfa_bq_room;
-  wire gx_nfa_fr_dropped_start = gx_nfa_ev_start && gx_nfa_fr_drop;
+  // A step launches only while the stack takes operations, because one that starts behind a
+  // stalled back would only carry that stall in its own time
+  wire gx_nfa_back_stalled = gx_nfa_op_valid && !gx_stk_op_ready;
+  wire gx_nfa_launch = gx_nfa_ev_start && !gx_nfa_fr_drop_q && !gx_nfa_is_active_q &&
+      !gx_nfa_pb_busy_q[gx_nfa_fr_s] && gx_nfa_bq_room && !gx_nfa_parent_open &&
+      !gx_nfa_back_stalled;
+  wire gx_nfa_fr_dropped_start = gx_nfa_ev_start && gx_nfa_fr_drop_q;
   wire gx_nfa_ev_other = gx_nfa_ev_valid && (gx_nfa_ev_kind == GX_TE_END ||
       gx_nfa_ev_kind == GX_TE_DOC_END || gx_nfa_ev_kind == GX_TE_EXC);
-  wire gx_nfa_ev_other_drop = gx_nfa_fr_drop && gx_nfa_ev_kind != GX_TE_DOC_END;
+  wire gx_nfa_ev_other_drop = gx_nfa_fr_drop_q && gx_nfa_ev_kind != GX_TE_DOC_END;
   wire gx_nfa_ev_other_go = gx_nfa_ev_other && (gx_nfa_ev_other_drop || gx_nfa_bq_room);
-  wire gx_nfa_ev_pred_drop = gx_nfa_ev_valid && (gx_nfa_ev_kind == GX_TE_PRED) && gx_nfa_fr_drop;
+  wire gx_nfa_ev_pred_drop = gx_nfa_ev_valid && (gx_nfa_ev_kind == GX_TE_PRED) && gx_nfa_fr_drop_q;
   wire gx_nfa_ev_unknown = gx_nfa_ev_valid && !(gx_nfa_ev_kind == GX_TE_PRED ||
       gx_nfa_ev_kind == GX_TE_START || gx_nfa_ev_kind == GX_TE_END ||
       gx_nfa_ev_kind == GX_TE_DOC_END || gx_nfa_ev_kind == GX_TE_EXC);
   assign gx_nfa_tq_pop = gx_nfa_ev_pred_ok || gx_nfa_launch || gx_nfa_fr_dropped_start ||
       gx_nfa_ev_other_go || gx_nfa_ev_pred_drop || gx_nfa_ev_unknown;
-  wire gx_nfa_bq_push_fr = gx_nfa_launch || (gx_nfa_ev_other_go && !gx_nfa_ev_other_drop);
-  reg [1:0] gx_nfa_bq_kind_fr;
+  wire gx_nfa_bq_push = gx_nfa_launch || (gx_nfa_ev_other_go && !gx_nfa_ev_other_drop);
+  wire gx_nfa_fr_end_go = gx_nfa_ev_other_go && gx_nfa_ev_kind == GX_TE_DOC_END;
+  reg [1:0] gx_nfa_bq_kind;
   always @* begin
     case (gx_nfa_ev_kind)
-      GX_TE_END: gx_nfa_bq_kind_fr = BQ_POP;
-      GX_TE_DOC_END: gx_nfa_bq_kind_fr = BQ_DOC_END;
-      GX_TE_EXC: gx_nfa_bq_kind_fr = BQ_EXC;
-      default: gx_nfa_bq_kind_fr = BQ_STEP;
+      GX_TE_END: gx_nfa_bq_kind = BQ_POP;
+      GX_TE_DOC_END: gx_nfa_bq_kind = BQ_DOC_END;
+      GX_TE_EXC: gx_nfa_bq_kind = BQ_EXC;
+      default: gx_nfa_bq_kind = BQ_STEP;
     endcase
   end
-  wire [BQ_W-1:0] gx_nfa_bq_entry_fr = {
-    gx_nfa_ev_code, gx_nfa_ev_status, gx_nfa_ev_off, gx_nfa_ev_empty, gx_nfa_fr_p, gx_nfa_bq_kind_fr
+  wire [BQ_W-1:0] gx_nfa_bq_entry = {
+    gx_nfa_ev_code, gx_nfa_ev_status, gx_nfa_ev_off, gx_nfa_ev_empty, gx_nfa_fr_s, gx_nfa_bq_kind
   };
 
-  // Issue stage: steer parent states to their lanes
-  wire [GX_LANES-1:0] gx_nfa_ln_ready;
-  reg [GX_LANES-1:0] gx_nfa_ln_valid;
-  reg [GX_STATE_W-1:0] gx_nfa_ln_state[0:GX_LANES-1];
-  reg [SPW-1:0] gx_nfa_is_pick;
-  reg [1:0] gx_nfa_is_npick;
-  reg [SLOT_IW-1:0] gx_nfa_is_sel;
+  // Issue stage: every state of a word goes to its lane's queue in the same cycle
+  wire [GX_LANES-1:0] gx_nfa_iq_ready;
+  reg [SPW-1:0] gx_nfa_iq_want[0:GX_LANES-1];
   always @* begin
-    gx_nfa_is_pick  = {SPW{1'b0}};
-    gx_nfa_is_npick = 2'd0;
     for (l = 0; l < GX_LANES; l = l + 1) begin
-      gx_nfa_ln_valid[l] = 1'b0;
-      gx_nfa_is_sel = {SLOT_IW{1'b0}};
-      for (i = SPW - 1; i >= 0; i = i - 1) begin
-        if (gx_nfa_is_active_q && gx_nfa_is_wvalid_q && gx_nfa_is_mask_q[i] &&
-            (GX_LANES == 1 || gx_nfa_is_states_q[i*GX_STATE_W] == l[0])) begin
-          gx_nfa_ln_valid[l] = 1'b1;
-          gx_nfa_is_sel = i[SLOT_IW-1:0];
-        end
-      end
-      gx_nfa_ln_state[l] = gx_nfa_is_states_q[gx_nfa_is_sel*GX_STATE_W+:GX_STATE_W];
-      if (gx_nfa_ln_valid[l] && gx_nfa_ln_ready[l]) begin
-        gx_nfa_is_pick[gx_nfa_is_sel] = 1'b1;
-        gx_nfa_is_npick = gx_nfa_is_npick + 1'b1;
-      end
+      for (i = 0; i < SPW; i = i + 1)
+      gx_nfa_iq_want[l][i] = gx_nfa_is_mask_q[i] &&
+          (gx_nfa_is_states_q[i*GX_STATE_W+:GX_STATE_W] & LANE_MASK) == l[GX_STATE_W-1:0];
     end
   end
-
-  wire [SPW-1:0] gx_nfa_is_rem = gx_nfa_is_mask_q & ~gx_nfa_is_pick;
-  wire gx_nfa_is_word_done = gx_nfa_is_wvalid_q && gx_nfa_is_rem == {SPW{1'b0}};
-  wire gx_nfa_is_finish = gx_nfa_is_active_q && gx_nfa_is_word_done && gx_nfa_is_last_q;
+  wire gx_nfa_is_take = gx_nfa_is_active_q && gx_nfa_is_wvalid_q && (&gx_nfa_iq_ready);
+  wire gx_nfa_is_finish = gx_nfa_is_take && gx_nfa_is_last_q;
   wire gx_nfa_is_need = gx_nfa_is_active_q && (gx_nfa_is_stk_q || gx_nfa_is_pc_q) &&
-      (!gx_nfa_is_wvalid_q || (gx_nfa_is_word_done && !gx_nfa_is_last_q));
+      (!gx_nfa_is_wvalid_q || (gx_nfa_is_take && !gx_nfa_is_last_q));
   assign gx_nfa_pw_ready = gx_nfa_is_need && gx_nfa_is_stk_q;
   wire gx_nfa_is_load = gx_nfa_is_need && gx_nfa_is_stk_q && gx_stk_pw_valid;
   wire gx_nfa_pc_load = gx_nfa_is_need && gx_nfa_is_pc_q;
@@ -308,486 +293,117 @@ module gx_nfa (
   // A pop of the cached depth or a document end makes the cache stale
   wire gx_nfa_pc_stale = gx_nfa_ev_other_go && !gx_nfa_ev_other_drop &&
       (gx_nfa_ev_kind != GX_TE_END || gx_nfa_fr_depth_q <= gx_nfa_pc_depth_q);
-  wire gx_nfa_ln_step = gx_nfa_is_parity_q;
 
   // Step context for the lanes
-  reg [2*GX_SYM_W-1:0] gx_nfa_ctx_sym;
-  reg [2*NPRED*GX_PRED_W-1:0] gx_nfa_ctx_preds;
-  reg [2*NPRED-1:0] gx_nfa_ctx_pvalid;
+  reg [NSTEP*GX_SYM_W-1:0] gx_nfa_ctx_sym;
+  reg [NSTEP*NPRED*GX_PRED_W-1:0] gx_nfa_ctx_preds;
+  reg [NSTEP*NPRED-1:0] gx_nfa_ctx_pvalid;
   always @* begin
-    for (l = 0; l < 2; l = l + 1) begin
+    for (l = 0; l < NSTEP; l = l + 1) begin
       gx_nfa_ctx_sym[l*GX_SYM_W+:GX_SYM_W] = gx_nfa_pb_sym_q[l];
       gx_nfa_ctx_preds[l*NPRED*GX_PRED_W+:NPRED*GX_PRED_W] = gx_nfa_pb_ids_q[l];
       for (i = 0; i < NPRED; i = i + 1) gx_nfa_ctx_pvalid[l*NPRED+i] = i < gx_nfa_pb_count_q[l];
     end
   end
 
-  // Back state
-  reg [BQ_W-1:0] gx_nfa_bq_q[0:BQ_DEPTH-1];
-  reg [2:0] gx_nfa_bq_rd_q, gx_nfa_bq_wr_q;
-  wire gx_nfa_bq_pop;
-  wire [BQ_W-1:0] gx_nfa_bq_head = gx_nfa_bq_q[gx_nfa_bq_rd_q];
-
-  // Hold the current command in a register ahead of the queue
-  reg gx_nfa_cmd_valid_q;
-  reg [BQ_W-1:0] gx_nfa_cmd_q;
-  wire gx_nfa_cmd_done;
-  wire gx_nfa_bq_take = gx_nfa_bq_count_q != 4'd0 && (!gx_nfa_cmd_valid_q || gx_nfa_cmd_done);
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gx_nfa_cmd_valid_q <= 1'b0;
-      gx_nfa_cmd_q <= {BQ_W{1'b0}};
-    end else if (gx_nfa_bq_take) begin
-      gx_nfa_cmd_valid_q <= 1'b1;
-      gx_nfa_cmd_q <= gx_nfa_bq_head;
-    end else if (gx_nfa_cmd_done) begin
-      gx_nfa_cmd_valid_q <= 1'b0;
-    end
-  end
-  always @(posedge clk) begin
-    if (gx_nfa_bq_push_fr) gx_nfa_bq_q[gx_nfa_bq_wr_q] <= gx_nfa_bq_entry_fr;
-  end
-  wire gx_nfa_cmd_valid = gx_nfa_cmd_valid_q;
-  wire [1:0] gx_nfa_cmd_kind = gx_nfa_cmd_q[1:0];
-  wire gx_nfa_cmd_p = gx_nfa_cmd_q[2];
-  wire gx_nfa_cmd_empty = gx_nfa_cmd_q[3];
-  wire [GX_OFF_W-1:0] gx_nfa_cmd_off = gx_nfa_cmd_q[4+:GX_OFF_W];
-  wire [1:0] gx_nfa_cmd_status = gx_nfa_cmd_q[4+GX_OFF_W+:2];
-  wire [3:0] gx_nfa_cmd_code = gx_nfa_cmd_q[6+GX_OFF_W+:4];
-  reg gx_nfa_bk_begun_q;
-
   // Lanes
-  wire [GX_LANES*2-1:0] gx_nfa_hd_valid;
-  wire [GX_LANES*2-1:0] gx_nfa_hd_single;
-  wire [GROUP_W-1:0] gx_nfa_hd_group[0:GX_LANES-1][0:1];
-  wire [SLOTS-1:0] gx_nfa_hd_acc[0:GX_LANES-1][0:1];
-  wire [GX_LANES*2-1:0] gx_nfa_pend_zero;
-  wire [GX_LANES*2-1:0] gx_nfa_lane_fault;
-  reg [GX_LANES-1:0] gx_nfa_take_valid;
-  reg [SLOTS-1:0] gx_nfa_take_mask[0:GX_LANES-1];
-  reg [1:0] gx_nfa_fault_clear;
-  wire [GX_LANES-1:0] gx_nfa_probe;
-  wire [GX_LANES-1:0] gx_nfa_probe_step;
+  wire [GX_LANES-1:0] gx_nfa_hd_valid;
+  wire [GX_LANES-1:0] gx_nfa_hd_single;
+  wire [GX_LANES*GROUP_W-1:0] gx_nfa_hd_group;
+  wire [GX_LANES*SLOTS-1:0] gx_nfa_hd_acc;
+  wire [GX_LANES-1:0] gx_nfa_pend_zero;
+  wire [GX_LANES-1:0] gx_nfa_lane_fault;
+  wire [GX_LANES-1:0] gx_nfa_lane_busy;
+  wire [GX_LANES-1:0] gx_nfa_take_valid;
+  wire [GX_LANES*SLOTS-1:0] gx_nfa_take_mask;
   reg gx_nfa_lt_req;
   reg gx_nfa_lt_trans;
-  reg gx_nfa_lt_bank;
   reg gx_nfa_lt_we;
+  reg [GX_NBANK_W-1:0] gx_nfa_lt_lane;
+  reg gx_nfa_lt_bank;
+  reg [GX_TBL_ADDR_W-1:0] gx_nfa_lt_row;
   wire [GX_TBUCKET_W-1:0] gx_nfa_lt_rdata[0:GX_LANES-1];
 
   generate
     for (gl = 0; gl < GX_LANES; gl = gl + 1) begin : g_lane
-      gx_nfa_lane #(
-          .BANKS(2 / GX_LANES)
-      ) u_lane (
+      gx_nfa_lane u_lane (
           .clk                (clk),
           .rst_n              (rst_n),
-          .gx_nfa_in_valid    (gx_nfa_ln_valid[gl]),
-          .gx_nfa_in_ready    (gx_nfa_ln_ready[gl]),
-          .gx_nfa_in_state    (gx_nfa_ln_state[gl]),
-          .gx_nfa_in_step     (gx_nfa_ln_step),
+          .gx_nfa_iq_want     (gx_nfa_iq_want[gl]),
+          .gx_nfa_iq_states   (gx_nfa_is_states_q),
+          .gx_nfa_iq_step     (gx_nfa_is_step_q),
+          .gx_nfa_iq_push     (gx_nfa_is_take),
+          .gx_nfa_iq_ready    (gx_nfa_iq_ready[gl]),
           .gx_nfa_ctx_sym     (gx_nfa_ctx_sym),
           .gx_nfa_ctx_preds   (gx_nfa_ctx_preds),
           .gx_nfa_ctx_pvalid  (gx_nfa_ctx_pvalid),
-          .gx_nfa_hd_valid    (gx_nfa_hd_valid[2*gl+:2]),
-          .gx_nfa_hd_single   (gx_nfa_hd_single[2*gl+:2]),
-          .gx_nfa_hd_group0   (gx_nfa_hd_group[gl][0]),
-          .gx_nfa_hd_group1   (gx_nfa_hd_group[gl][1]),
-          .gx_nfa_hd_acc0     (gx_nfa_hd_acc[gl][0]),
-          .gx_nfa_hd_acc1     (gx_nfa_hd_acc[gl][1]),
           .gx_nfa_accept_count(gx_csr_accept_count),
+          .gx_nfa_take_step   (gx_nfa_take_step),
           .gx_nfa_take_valid  (gx_nfa_take_valid[gl]),
-          .gx_nfa_take_step   (gx_nfa_cmd_p),
-          .gx_nfa_take_mask   (gx_nfa_take_mask[gl]),
-          .gx_nfa_pend_zero   (gx_nfa_pend_zero[2*gl+:2]),
-          .gx_nfa_fault       (gx_nfa_lane_fault[2*gl+:2]),
-          .gx_nfa_fault_clear (gx_nfa_fault_clear),
-          .gx_nfa_probe       (gx_nfa_probe[gl]),
-          .gx_nfa_probe_step  (gx_nfa_probe_step[gl]),
-          .gx_nfa_lt_req      (gx_nfa_lt_req && (GX_LANES == 1 || gx_nfa_lt_bank == gl[0])),
+          .gx_nfa_take_mask   (gx_nfa_take_mask[gl*SLOTS+:SLOTS]),
+          .gx_nfa_hd_valid    (gx_nfa_hd_valid[gl]),
+          .gx_nfa_hd_single   (gx_nfa_hd_single[gl]),
+          .gx_nfa_hd_group    (gx_nfa_hd_group[gl*GROUP_W+:GROUP_W]),
+          .gx_nfa_hd_acc      (gx_nfa_hd_acc[gl*SLOTS+:SLOTS]),
+          .gx_nfa_pend_zero   (gx_nfa_pend_zero[gl]),
+          .gx_nfa_fault       (gx_nfa_lane_fault[gl]),
+          .gx_nfa_fault_clear (gx_nfa_step_close),
+          .gx_nfa_busy        (gx_nfa_lane_busy[gl]),
+          .gx_nfa_lt_req      (gx_nfa_lt_req && gx_nfa_lt_lane == gl),
           .gx_nfa_lt_we       (gx_nfa_lt_we),
           .gx_nfa_lt_trans    (gx_nfa_lt_trans),
           .gx_nfa_lt_bank     (gx_nfa_lt_bank),
-          .gx_nfa_lt_addr     (gx_csr_tbl_addr),
+          .gx_nfa_lt_row      (gx_nfa_lt_row),
           .gx_nfa_lt_wdata    (gx_csr_tbl_wdata[GX_TBUCKET_W-1:0]),
           .gx_nfa_lt_rdata    (gx_nfa_lt_rdata[gl])
       );
     end
   endgenerate
 
-  // Accept queue space
-  wire [AQ_IW:0] gx_nfa_aq_count_q;
-  // Keep the room flag in a register, reserving the pushes of the current cycle
-  reg gx_nfa_aq_room;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) gx_nfa_aq_room <= 1'b1;
-    else gx_nfa_aq_room <= {1'b0, gx_nfa_aq_count_q} + SPW <= AQ_DEPTH - SPW;
-  end
-  wire gx_nfa_op_free = !gx_nfa_op_valid || gx_stk_op_ready;
-
-  // Collect targets: two slots per lane, at most one marked state per dedup bank
-  wire gx_nfa_cmd_step = gx_nfa_cmd_valid && gx_nfa_cmd_kind == BQ_STEP;
-  wire gx_nfa_col_en = gx_nfa_cmd_step && gx_nfa_aq_room && (gx_nfa_cmd_empty || gx_nfa_op_free);
-  reg [SPW-1:0] gx_nfa_col_mask;
-  reg [SPW-1:0] gx_nfa_col_marks;
-  reg [SPW-1:0] gx_nfa_col_acc;
-  reg [SPW*GX_STATE_W-1:0] gx_nfa_col_states;
-  reg [SLOTS-1:0] gx_nfa_col_valid;
-  reg [SLOTS-1:0] gx_nfa_col_first;
-  reg [SLOTS-1:0] gx_nfa_col_other;
-  reg [GI_W-1:0] gx_nfa_col_a;
-  reg [GI_W-1:0] gx_nfa_col_b;
-  reg gx_nfa_col_a_v;
-  reg gx_nfa_col_b_v;
-  reg [GX_TGT_W-1:1] gx_nfa_col_sa;
-  reg [GX_TGT_W-1:1] gx_nfa_col_sb;
-  reg [2:1] gx_nfa_col_slot;
-  reg gx_nfa_col_keep_a;
-  reg gx_nfa_col_keep_b;
-  reg [1:0] gx_nfa_col_used;
-  always @* begin
-    gx_nfa_col_mask = {SPW{1'b0}};
-    gx_nfa_col_marks = {SPW{1'b0}};
-    gx_nfa_col_acc = {SPW{1'b0}};
-    gx_nfa_col_states = {SPW * GX_STATE_W{1'b0}};
-    gx_nfa_col_used = 2'b00;
-    for (l = 0; l < GX_LANES; l = l + 1) begin
-      // Find the first target of the lane's head group
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        gx_nfa_col_valid[i] = gx_nfa_col_en && gx_nfa_hd_valid[2*l+gx_nfa_cmd_p] &&
-            gx_nfa_hd_group[l][gx_nfa_cmd_p][i*GX_TGT_W];
-      end
-      gx_nfa_col_a_v = 1'b0;
-      gx_nfa_col_a   = {GI_W{1'b0}};
-      for (i = SLOTS - 1; i >= 0; i = i - 1) begin
-        if (gx_nfa_col_valid[i]) begin
-          gx_nfa_col_a_v = 1'b1;
-          gx_nfa_col_a   = i[GI_W-1:0];
-        end
-      end
-      gx_nfa_col_sa = gx_nfa_hd_group[l][gx_nfa_cmd_p][gx_nfa_col_a*GX_TGT_W+1+:GX_TGT_W-1];
-      gx_nfa_col_first = {{(SLOTS - 1) {1'b0}}, gx_nfa_col_a_v} << gx_nfa_col_a;
-
-      // Find a second one that does not share the first one's dedup bank
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        gx_nfa_col_slot = gx_nfa_hd_group[l][gx_nfa_cmd_p][i*GX_TGT_W+1+:2];
-        gx_nfa_col_other[i] = gx_nfa_col_valid[i] && !gx_nfa_col_first[i] &&
-            (gx_nfa_cmd_empty || !(gx_nfa_col_slot[1] && gx_nfa_col_sa[1] &&
-                                   gx_nfa_col_slot[2] == gx_nfa_col_sa[2]));
-      end
-      gx_nfa_col_b_v = 1'b0;
-      gx_nfa_col_b   = {GI_W{1'b0}};
-      for (i = SLOTS - 1; i >= 0; i = i - 1) begin
-        if (gx_nfa_col_other[i]) begin
-          gx_nfa_col_b_v = 1'b1;
-          gx_nfa_col_b   = i[GI_W-1:0];
-        end
-      end
-      gx_nfa_col_sb = gx_nfa_hd_group[l][gx_nfa_cmd_p][gx_nfa_col_b*GX_TGT_W+1+:GX_TGT_W-1];
-
-      // Leave a marked state for later when an earlier lane took its bank
-      gx_nfa_col_keep_a = gx_nfa_col_a_v &&
-          (gx_nfa_cmd_empty || !gx_nfa_col_sa[1] || !gx_nfa_col_used[gx_nfa_col_sa[2]]);
-      gx_nfa_col_keep_b = gx_nfa_col_b_v &&
-          (gx_nfa_cmd_empty || !gx_nfa_col_sb[1] || !gx_nfa_col_used[gx_nfa_col_sb[2]]);
-      if (gx_nfa_col_keep_a && gx_nfa_col_sa[1]) gx_nfa_col_used[gx_nfa_col_sa[2]] = 1'b1;
-      if (gx_nfa_col_keep_b && gx_nfa_col_sb[1]) gx_nfa_col_used[gx_nfa_col_sb[2]] = 1'b1;
-
-      gx_nfa_take_valid[l] = gx_nfa_col_keep_a || gx_nfa_col_keep_b;
-      gx_nfa_take_mask[l] = ({{(SLOTS - 1) {1'b0}}, gx_nfa_col_keep_a} << gx_nfa_col_a) |
-          ({{(SLOTS - 1) {1'b0}}, gx_nfa_col_keep_b} << gx_nfa_col_b);
-      gx_nfa_col_mask[2*l] = gx_nfa_col_keep_a;
-      gx_nfa_col_marks[2*l] = gx_nfa_col_sa[1];
-      gx_nfa_col_acc[2*l] = gx_nfa_col_keep_a && gx_nfa_hd_acc[l][gx_nfa_cmd_p][gx_nfa_col_a];
-      gx_nfa_col_states[2*l*GX_STATE_W+:GX_STATE_W] = gx_nfa_col_sa[GX_TGT_W-1:2];
-      gx_nfa_col_mask[2*l+1] = gx_nfa_col_keep_b;
-      gx_nfa_col_marks[2*l+1] = gx_nfa_col_sb[1];
-      gx_nfa_col_acc[2*l+1] = gx_nfa_col_keep_b && gx_nfa_hd_acc[l][gx_nfa_cmd_p][gx_nfa_col_b];
-      gx_nfa_col_states[(2*l+1)*GX_STATE_W+:GX_STATE_W] = gx_nfa_col_sb[GX_TGT_W-1:2];
-    end
-  end
-
-  // The step closes in the cycle that takes its last targets
-  reg gx_nfa_after_empty;
-  reg [SLOTS-1:0] gx_nfa_hd_rem;
-  always @* begin
-    gx_nfa_after_empty = gx_nfa_is_done_q[gx_nfa_cmd_p];
-    for (l = 0; l < GX_LANES; l = l + 1) begin
-      for (i = 0; i < SLOTS; i = i + 1)
-      gx_nfa_hd_rem[i] = gx_nfa_hd_group[l][gx_nfa_cmd_p][i*GX_TGT_W] && !gx_nfa_take_mask[l][i];
-      if (!gx_nfa_pend_zero[2*l+gx_nfa_cmd_p] || (gx_nfa_hd_valid[2*l+gx_nfa_cmd_p] &&
-          !(gx_nfa_hd_single[2*l+gx_nfa_cmd_p] && gx_nfa_hd_rem == {SLOTS{1'b0}})))
-        gx_nfa_after_empty = 1'b0;
-    end
-  end
-
-  // Outcome and commit response queues
-  reg [OC_W-1:0] gx_nfa_oc_q[0:OC_DEPTH-1];
-  reg [2:0] gx_nfa_oc_count_q;
-  reg [1:0] gx_nfa_oc_rd_q, gx_nfa_oc_wr_q;
-  reg [USED_W:0] gx_nfa_rs_q[0:OC_DEPTH-1];
-  reg [2:0] gx_nfa_rs_count_q;
-  reg [1:0] gx_nfa_rs_rd_q, gx_nfa_rs_wr_q;
-  wire gx_nfa_oc_room = gx_nfa_oc_count_q != OC_DEPTH;
-
-  // Back command progress
-  wire gx_nfa_step_begin = gx_nfa_cmd_step && !gx_nfa_cmd_empty && !gx_nfa_bk_begun_q &&
-      gx_nfa_op_free && gx_nfa_col_en;
-  wire gx_nfa_step_close = gx_nfa_col_en && gx_nfa_after_empty && gx_nfa_oc_room;
-  wire gx_nfa_pexc_v_q;
-  wire gx_nfa_cmd_pop = gx_nfa_cmd_valid && gx_nfa_cmd_kind == BQ_POP && gx_nfa_op_free;
-
-  // Hold an upstream exception until the earlier steps have resolved, because
-  // one of them may still fail at a lower offset
-  wire gx_nfa_cmd_end = gx_nfa_cmd_valid && gx_nfa_cmd_kind[1] && gx_nfa_aq_room && gx_nfa_op_free &&
-      (gx_nfa_cmd_kind == BQ_DOC_END || gx_nfa_oc_count_q == 3'd0);
-  assign gx_nfa_cmd_done = gx_nfa_step_close || gx_nfa_cmd_pop || gx_nfa_cmd_end;
-  assign gx_nfa_bq_pop   = gx_nfa_bq_take;
-  wire gx_nfa_picked = gx_nfa_col_mask != {SPW{1'b0}};
-  wire gx_nfa_op_load = (!gx_nfa_cmd_empty && gx_nfa_cmd_step &&
-      (gx_nfa_picked || gx_nfa_step_begin || gx_nfa_step_close)) || gx_nfa_cmd_pop || gx_nfa_cmd_end;
-
-  // Operation register towards the stack
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gx_nfa_op_valid <= 1'b0;
-      gx_nfa_op_begin <= 1'b0;
-      gx_nfa_op_commit <= 1'b0;
-      gx_nfa_op_pop <= 1'b0;
-      gx_nfa_op_reset <= 1'b0;
-      gx_nfa_op_mask <= {SPW{1'b0}};
-      gx_nfa_op_marks <= {SPW{1'b0}};
-      gx_nfa_op_states <= {SPW * GX_STATE_W{1'b0}};
-    end else if (gx_nfa_op_free) begin
-      gx_nfa_op_valid <= gx_nfa_op_load;
-      gx_nfa_op_begin <= gx_nfa_step_begin;
-      gx_nfa_op_commit <= gx_nfa_step_close && !gx_nfa_cmd_empty;
-      gx_nfa_op_pop <= gx_nfa_cmd_pop;
-      gx_nfa_op_reset <= gx_nfa_cmd_end;
-      gx_nfa_op_mask <= (gx_nfa_cmd_step && !gx_nfa_cmd_empty) ? gx_nfa_col_mask : {SPW{1'b0}};
-      gx_nfa_op_marks <= gx_nfa_col_marks;
-      gx_nfa_op_states <= gx_nfa_col_states;
-    end
-  end
-
-  // Back step bookkeeping
-  reg [1:0] gx_nfa_is_done_clr;
-  always @* begin
-    gx_nfa_fault_clear = 2'b00;
-    gx_nfa_is_done_clr = 2'b00;
-    if (gx_nfa_step_close) begin
-      gx_nfa_fault_clear[gx_nfa_cmd_p] = 1'b1;
-      gx_nfa_is_done_clr[gx_nfa_cmd_p] = 1'b1;
-    end
-  end
-  reg gx_nfa_step_table;
-  always @* begin
-    gx_nfa_step_table = 1'b0;
-    for (l = 0; l < GX_LANES; l = l + 1)
-    if (gx_nfa_lane_fault[2*l+gx_nfa_cmd_p]) gx_nfa_step_table = 1'b1;
-  end
-
-  // Resolve steps in order
-  wire [OC_W-1:0] gx_nfa_oc_head = gx_nfa_oc_q[gx_nfa_oc_rd_q];
-  wire gx_nfa_oc_commit = gx_nfa_oc_head[0];
-  wire gx_nfa_oc_table = gx_nfa_oc_head[1];
-  wire [GX_OFF_W-1:0] gx_nfa_oc_off = gx_nfa_oc_head[2+:GX_OFF_W];
-  wire [CNT_W-1:0] gx_nfa_oc_count = gx_nfa_oc_head[2+GX_OFF_W+:CNT_W];
-  wire [CNT_W-1:0] gx_nfa_oc_probes = gx_nfa_oc_head[2+GX_OFF_W+CNT_W+:CNT_W];
-  wire [DOC_W-1:0] gx_nfa_oc_doc = gx_nfa_oc_head[2+GX_OFF_W+2*CNT_W+:DOC_W];
-  reg [DOC_W-1:0] gx_nfa_res_doc_q;
-  reg gx_nfa_res_faulted_q;
-  wire gx_nfa_res_known = gx_nfa_res_faulted_q && gx_nfa_res_doc_q == gx_nfa_oc_doc;
-  // Resolve on the commit response as it arrives when none is queued
-  wire gx_nfa_rs_queued = gx_nfa_rs_count_q != 3'd0;
-  wire [USED_W:0] gx_nfa_rs_head = gx_nfa_rs_queued ? gx_nfa_rs_q[gx_nfa_rs_rd_q] :
-      {gx_stk_cm_ovf, gx_stk_cm_count};
-  wire gx_nfa_oc_ready = gx_nfa_oc_count_q != 3'd0 &&
-      (!gx_nfa_oc_commit || gx_nfa_rs_queued || gx_stk_cm_valid);
-  wire gx_nfa_res_ovf = gx_nfa_oc_commit && gx_nfa_rs_head[USED_W];
-  wire gx_nfa_res_fail = gx_nfa_oc_ready && (gx_nfa_oc_table || gx_nfa_res_ovf);
-  wire gx_nfa_res_report_try = gx_nfa_res_fail && !gx_nfa_res_known;
-
-  // Hold a second document's fault until the first one's exception has gone out
-  wire gx_nfa_resolve = gx_nfa_oc_ready && !(gx_nfa_res_report_try && gx_nfa_pexc_v_q);
-  wire gx_nfa_res_report = gx_nfa_resolve && gx_nfa_res_report_try;
-
-  // Observation registers for the step-cycle check, read by testbenches only
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg gx_nfa_obs_first_q;
-  reg gx_nfa_obs_done_q;
-  reg [DOC_W-1:0] gx_nfa_obs_doc_q;
-  reg [CNT_W-1:0] gx_nfa_obs_count_q;
-  reg [CNT_W-1:0] gx_nfa_obs_probes_q;
-  reg [USED_W-1:0] gx_nfa_obs_set_q;
-  reg [CNT_W-1:0] gx_nfa_obs_cycles_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Stamp each step's first issue, to time it at its resolve
-  reg [CNT_W-1:0] gx_nfa_obs_clock_q;
-  reg [CNT_W-1:0] gx_nfa_obs_stamp_q[0:OBS_DEPTH-1];
-  reg [OBS_IW-1:0] gx_nfa_obs_wr_q;
-  reg [OBS_IW-1:0] gx_nfa_obs_rd_q;
-  wire gx_nfa_obs_start = gx_nfa_is_active_q && !gx_nfa_is_started_q &&
-      (gx_nfa_is_npick != 2'd0 || gx_nfa_is_finish);
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gx_nfa_obs_clock_q <= {CNT_W{1'b0}};
-      gx_nfa_obs_wr_q <= {OBS_IW{1'b0}};
-      gx_nfa_obs_rd_q <= {OBS_IW{1'b0}};
-      gx_nfa_obs_cycles_q <= {CNT_W{1'b0}};
-    end else begin
-      gx_nfa_obs_clock_q <= gx_nfa_obs_clock_q + 1'b1;
-      if (gx_nfa_obs_start) gx_nfa_obs_wr_q <= gx_nfa_obs_wr_q + 1'b1;
-      if (gx_nfa_resolve) begin
-        gx_nfa_obs_rd_q <= gx_nfa_obs_rd_q + 1'b1;
-        gx_nfa_obs_cycles_q <= gx_nfa_obs_clock_q - gx_nfa_obs_stamp_q[gx_nfa_obs_rd_q];
-      end
-    end
-  end
-  always @(posedge clk) begin
-    if (gx_nfa_obs_start) gx_nfa_obs_stamp_q[gx_nfa_obs_wr_q] <= gx_nfa_obs_clock_q;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gx_nfa_obs_done_q <= 1'b0;
-      gx_nfa_obs_doc_q <= {DOC_W{1'b0}};
-      gx_nfa_obs_count_q <= {CNT_W{1'b0}};
-      gx_nfa_obs_probes_q <= {CNT_W{1'b0}};
-      gx_nfa_obs_set_q <= {USED_W{1'b0}};
-    end else begin
-      gx_nfa_obs_done_q <= gx_nfa_resolve;
-      if (gx_nfa_resolve) begin
-        gx_nfa_obs_count_q <= gx_nfa_oc_count;
-        gx_nfa_obs_doc_q <= gx_nfa_oc_doc;
-        gx_nfa_obs_probes_q <= gx_nfa_oc_probes;
-        gx_nfa_obs_set_q <= gx_nfa_oc_commit ? gx_nfa_rs_head[USED_W-1:0] : {USED_W{1'b0}};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (gx_nfa_step_close)
-      gx_nfa_oc_q[gx_nfa_oc_wr_q] <= {
-        gx_nfa_bk_doc_q,
-        gx_nfa_st_probes_q[gx_nfa_cmd_p],
-        gx_nfa_st_count_q[gx_nfa_cmd_p],
-        gx_nfa_cmd_off,
-        gx_nfa_step_table,
-        !gx_nfa_cmd_empty
-      };
-    if (gx_stk_cm_valid) gx_nfa_rs_q[gx_nfa_rs_wr_q] <= {gx_stk_cm_ovf, gx_stk_cm_count};
-  end
-
-  // Accept events
-  wire gx_nfa_cmd_exc_out = gx_nfa_cmd_end && gx_nfa_cmd_kind == BQ_EXC &&
-      !(gx_nfa_res_faulted_q && gx_nfa_res_doc_q == gx_nfa_bk_doc_q);
-  wire gx_nfa_cmd_doc_out = gx_nfa_cmd_end && gx_nfa_cmd_kind == BQ_DOC_END;
-  wire [SPW-1:0] gx_nfa_acc_push = gx_nfa_col_en ? gx_nfa_col_acc : {SPW{1'b0}};
-
-  gx_nfa_out u_out (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .gx_nfa_acc_push    (gx_nfa_acc_push),
-      .gx_nfa_acc_states  (gx_nfa_col_states),
-      .gx_nfa_ev_push     (gx_nfa_cmd_exc_out || gx_nfa_cmd_doc_out),
-      .gx_nfa_ev_kind     (gx_nfa_cmd_doc_out ? GX_AE_DOC_END : GX_AE_EXC),
-      .gx_nfa_ev_off      (gx_nfa_cmd_off),
-      .gx_nfa_ev_status   (gx_nfa_cmd_status),
-      .gx_nfa_ev_code     (gx_nfa_cmd_code),
-      .gx_nfa_fail_set    (gx_nfa_res_report),
-      .gx_nfa_fail_doc    (gx_nfa_oc_doc),
-      .gx_nfa_fail_off    (gx_nfa_oc_off),
-      .gx_nfa_fail_code   (gx_nfa_oc_table ? GX_OVF_TABLE : GX_OVF_ACTIVE),
-      .gx_nfa_unres_valid (gx_nfa_oc_count_q != 3'd0),
-      .gx_nfa_unres_doc   (gx_nfa_oc_doc),
-      .gx_nfa_aq_count    (gx_nfa_aq_count_q),
-      .gx_nfa_fail_pending(gx_nfa_pexc_v_q),
-      .gx_nfa_ae_valid    (gx_nfa_ae_valid),
-      .gx_res_ae_ready    (gx_res_ae_ready),
-      .gx_nfa_ae_kind     (gx_nfa_ae_kind),
-      .gx_nfa_ae_state    (gx_nfa_ae_state),
-      .gx_nfa_ae_off      (gx_nfa_ae_off),
-      .gx_nfa_ae_status   (gx_nfa_ae_status),
-      .gx_nfa_ae_code     (gx_nfa_ae_code)
+  // Collector, outcome and accept events
+  gx_nfa_col u_col (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .gx_nfa_bq_push    (gx_nfa_bq_push),
+      .gx_nfa_bq_entry   (gx_nfa_bq_entry),
+      .gx_nfa_bq_room    (gx_nfa_bq_room),
+      .gx_nfa_is_done    (gx_nfa_is_done_q),
+      .gx_nfa_step_close (gx_nfa_step_close),
+      .gx_nfa_take_step  (gx_nfa_take_step),
+      .gx_nfa_hd_valid   (gx_nfa_hd_valid),
+      .gx_nfa_hd_single  (gx_nfa_hd_single),
+      .gx_nfa_hd_group   (gx_nfa_hd_group),
+      .gx_nfa_hd_acc     (gx_nfa_hd_acc),
+      .gx_nfa_pend_zero  (gx_nfa_pend_zero),
+      .gx_nfa_lane_fault (gx_nfa_lane_fault),
+      .gx_nfa_take_valid (gx_nfa_take_valid),
+      .gx_nfa_take_mask  (gx_nfa_take_mask),
+      .gx_nfa_op_valid   (gx_nfa_op_valid),
+      .gx_stk_op_ready   (gx_stk_op_ready),
+      .gx_nfa_op_begin   (gx_nfa_op_begin),
+      .gx_nfa_op_commit  (gx_nfa_op_commit),
+      .gx_nfa_op_pop     (gx_nfa_op_pop),
+      .gx_nfa_op_reset   (gx_nfa_op_reset),
+      .gx_nfa_op_mask    (gx_nfa_op_mask),
+      .gx_nfa_op_marks   (gx_nfa_op_marks),
+      .gx_nfa_op_states  (gx_nfa_op_states),
+      .gx_stk_cm_valid   (gx_stk_cm_valid),
+      .gx_stk_cm_ovf     (gx_stk_cm_ovf),
+      .gx_stk_cm_count   (gx_stk_cm_count),
+      .gx_nfa_ae_valid   (gx_nfa_ae_valid),
+      .gx_res_ae_ready   (gx_res_ae_ready),
+      .gx_nfa_ae_kind    (gx_nfa_ae_kind),
+      .gx_nfa_ae_state   (gx_nfa_ae_state),
+      .gx_nfa_ae_off     (gx_nfa_ae_off),
+      .gx_nfa_ae_status  (gx_nfa_ae_status),
+      .gx_nfa_ae_code    (gx_nfa_ae_code),
+      .gx_nfa_fail_now   (gx_nfa_fail_now),
+      .gx_nfa_doc_done   (gx_nfa_doc_done),
+      .gx_nfa_start_drop (gx_nfa_fr_dropped_start),
+      .gx_nfa_credit_ret (gx_nfa_credit_ret),
+      .gx_nfa_table_fault(gx_nfa_table_fault),
+      .gx_nfa_busy       (gx_nfa_col_busy)
   );
-
-  // Queue pointers and back control
-  reg  [3:0] gx_nfa_credit_q;
-  wire [3:0] gx_nfa_credit_sum = gx_nfa_credit_q + gx_nfa_resolve + gx_nfa_fr_dropped_start;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gx_nfa_bq_count_q <= 4'd0;
-      gx_nfa_bq_rd_q <= 3'd0;
-      gx_nfa_bq_wr_q <= 3'd0;
-      gx_nfa_bk_begun_q <= 1'b0;
-      gx_nfa_drop_v_q <= 1'b0;
-      gx_nfa_drop_doc_q <= {DOC_W{1'b0}};
-      gx_nfa_res_doc_q <= {DOC_W{1'b0}};
-      gx_nfa_res_faulted_q <= 1'b0;
-      gx_nfa_bk_doc_q <= {DOC_W{1'b0}};
-      gx_nfa_oc_count_q <= 3'd0;
-      gx_nfa_oc_rd_q <= 2'd0;
-      gx_nfa_oc_wr_q <= 2'd0;
-      gx_nfa_rs_count_q <= 3'd0;
-      gx_nfa_rs_rd_q <= 2'd0;
-      gx_nfa_rs_wr_q <= 2'd0;
-      gx_nfa_credit_q <= 4'd0;
-      gx_nfa_credit_ret <= 1'b0;
-      gx_nfa_table_fault <= 1'b0;
-    end else begin
-      gx_nfa_bq_count_q <= gx_nfa_bq_count_q + gx_nfa_bq_push_fr - gx_nfa_bq_pop;
-      if (gx_nfa_bq_push_fr) gx_nfa_bq_wr_q <= gx_nfa_bq_wr_q + 1'b1;
-      if (gx_nfa_bq_pop) gx_nfa_bq_rd_q <= gx_nfa_bq_rd_q + 1'b1;
-      if (gx_nfa_step_close) gx_nfa_bk_begun_q <= 1'b0;
-      else if (gx_nfa_step_begin) gx_nfa_bk_begun_q <= 1'b1;
-
-      gx_nfa_oc_count_q <= gx_nfa_oc_count_q + gx_nfa_step_close - gx_nfa_resolve;
-      if (gx_nfa_step_close) gx_nfa_oc_wr_q <= gx_nfa_oc_wr_q + 1'b1;
-      if (gx_nfa_resolve) gx_nfa_oc_rd_q <= gx_nfa_oc_rd_q + 1'b1;
-      gx_nfa_rs_count_q <= gx_nfa_rs_count_q + gx_stk_cm_valid - (gx_nfa_resolve && gx_nfa_oc_commit);
-      if (gx_stk_cm_valid) gx_nfa_rs_wr_q <= gx_nfa_rs_wr_q + 1'b1;
-      if (gx_nfa_resolve && gx_nfa_oc_commit) gx_nfa_rs_rd_q <= gx_nfa_rs_rd_q + 1'b1;
-
-      // Raise the document's overflow once
-      gx_nfa_table_fault <= gx_nfa_res_report && gx_nfa_oc_table;
-      if (gx_nfa_resolve) begin
-        gx_nfa_res_doc_q <= gx_nfa_oc_doc;
-        gx_nfa_res_faulted_q <= gx_nfa_res_known || gx_nfa_res_fail;
-      end
-      if (gx_nfa_cmd_exc_out) begin
-        gx_nfa_res_doc_q <= gx_nfa_bk_doc_q;
-        gx_nfa_res_faulted_q <= 1'b1;
-      end
-      if (gx_nfa_cmd_doc_out) gx_nfa_bk_doc_q <= gx_nfa_bk_doc_q + 1'b1;
-
-      // Let the front drop the rest of a failed document
-      if (gx_nfa_res_report) begin
-        gx_nfa_drop_v_q   <= 1'b1;
-        gx_nfa_drop_doc_q <= gx_nfa_oc_doc;
-      end else if (gx_nfa_cmd_exc_out) begin
-        gx_nfa_drop_v_q   <= 1'b1;
-        gx_nfa_drop_doc_q <= gx_nfa_bk_doc_q;
-      end else if (gx_nfa_drop_doc_q != gx_nfa_fr_doc_q) begin
-        gx_nfa_drop_v_q <= 1'b0;
-      end
-
-
-      gx_nfa_credit_ret <= gx_nfa_credit_sum != 4'd0;
-      gx_nfa_credit_q   <= gx_nfa_credit_sum - (gx_nfa_credit_sum != 4'd0);
-    end
-  end
-
-  // Probes issued this cycle per step parity
-  reg [CNT_W-1:0] gx_nfa_probe_n[0:1];
-  always @* begin
-    for (i = 0; i < 2; i = i + 1) begin
-      gx_nfa_probe_n[i] = {CNT_W{1'b0}};
-      for (l = 0; l < GX_LANES; l = l + 1)
-      if (gx_nfa_probe[l] && gx_nfa_probe_step[l] == i[0])
-        gx_nfa_probe_n[i] = gx_nfa_probe_n[i] + 1'b1;
-    end
-  end
 
   // Parent words in cache format
   reg [SPW*(GX_STATE_W+1)-1:0] gx_nfa_pw_word;
@@ -849,51 +465,54 @@ module gx_nfa (
   end
 
   // Front and issue registers
+  wire gx_nfa_commit_out = gx_nfa_op_valid && gx_stk_op_ready && gx_nfa_op_commit;
+  wire gx_nfa_commit_in = gx_nfa_launch && !gx_nfa_ev_empty;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gx_nfa_fr_depth_q <= {GX_DEPTH_W{1'b0}};
-      gx_nfa_fr_parity_q <= 1'b0;
+      gx_nfa_fr_step_q <= {STEP_W{1'b0}};
       gx_nfa_fr_newest_q <= 1'b0;
       gx_nfa_fr_seq_q <= {SEQ_W{1'b0}};
-      gx_nfa_fr_doc_q <= {DOC_W{1'b0}};
-      gx_nfa_pb_busy_q <= 2'b00;
-      gx_nfa_pb_count_q[0] <= 6'd0;
-      gx_nfa_pb_count_q[1] <= 6'd0;
-      gx_nfa_is_done_q <= 2'b00;
+      gx_nfa_fr_drop_q <= 1'b0;
+      gx_nfa_ends_owed_q <= {OWE_W{1'b0}};
+      gx_nfa_commits_owed_q <= {OWE_W{1'b0}};
+      gx_nfa_pb_busy_q <= {NSTEP{1'b0}};
+      for (l = 0; l < NSTEP; l = l + 1) gx_nfa_pb_count_q[l] <= 6'd0;
+      gx_nfa_is_done_q <= {NSTEP{1'b0}};
       gx_nfa_is_active_q <= 1'b0;
-      gx_nfa_is_parity_q <= 1'b0;
+      gx_nfa_is_step_q <= {STEP_W{1'b0}};
       gx_nfa_is_stk_q <= 1'b0;
       gx_nfa_is_pc_q <= 1'b0;
       gx_nfa_is_wvalid_q <= 1'b0;
       gx_nfa_is_mask_q <= {SPW{1'b0}};
       gx_nfa_is_states_q <= {SPW * GX_STATE_W{1'b0}};
       gx_nfa_is_last_q <= 1'b0;
-      gx_nfa_is_started_q <= 1'b0;
       gx_nfa_rd_req <= 1'b0;
       gx_nfa_rd_depth <= {GX_DEPTH_W{1'b0}};
       gx_nfa_rd_live <= 1'b0;
       gx_nfa_rd_seq <= {SEQ_W{1'b0}};
-      gx_nfa_obs_first_q <= 1'b0;
-      for (l = 0; l < 2; l = l + 1) begin
-        gx_nfa_st_count_q[l]  <= {CNT_W{1'b0}};
-        gx_nfa_st_probes_q[l] <= {CNT_W{1'b0}};
-      end
     end else begin
       gx_nfa_rd_req <= 1'b0;
-      gx_nfa_obs_first_q <= 1'b0;
+
+      // Track the commits and document ends that have not yet left the back
+      gx_nfa_commits_owed_q <= gx_nfa_commits_owed_q + gx_nfa_commit_in - gx_nfa_commit_out;
+      gx_nfa_ends_owed_q <= gx_nfa_ends_owed_q + gx_nfa_fr_end_go - gx_nfa_doc_done;
+
+      // Drop the rest of a failed document, which is the front's own only while none of its
+      // document ends is still on the way to the back
+      if (gx_nfa_fr_end_go) gx_nfa_fr_drop_q <= 1'b0;
+      else if (gx_nfa_fail_now && gx_nfa_ends_owed_q == {OWE_W{1'b0}}) gx_nfa_fr_drop_q <= 1'b1;
 
       // Collect the predicates of the next start tag
       if (gx_nfa_pred_write)
-        gx_nfa_pb_count_q[gx_nfa_fr_p] <= gx_nfa_pb_count_q[gx_nfa_fr_p] + 1'b1;
+        gx_nfa_pb_count_q[gx_nfa_fr_s] <= gx_nfa_pb_count_q[gx_nfa_fr_s] + 1'b1;
 
       // Launch a step
       if (gx_nfa_launch) begin
-        gx_nfa_pb_busy_q[gx_nfa_fr_p] <= 1'b1;
-        gx_nfa_fr_parity_q <= !gx_nfa_fr_p;
+        gx_nfa_pb_busy_q[gx_nfa_fr_s] <= 1'b1;
+        gx_nfa_fr_step_q <= gx_nfa_fr_s + 1'b1;
         gx_nfa_is_active_q <= 1'b1;
-        gx_nfa_is_parity_q <= gx_nfa_fr_p;
-        gx_nfa_is_started_q <= 1'b0;
-        gx_nfa_st_count_q[gx_nfa_fr_p] <= {CNT_W{1'b0}};
+        gx_nfa_is_step_q <= gx_nfa_fr_s;
         gx_nfa_is_pc_q <= 1'b0;
         if (gx_nfa_fr_depth_q == {GX_DEPTH_W{1'b0}}) begin
           gx_nfa_is_stk_q <= 1'b0;
@@ -925,19 +544,9 @@ module gx_nfa (
         gx_nfa_fr_newest_q <= 1'b0;
         if (gx_nfa_ev_kind == GX_TE_END) gx_nfa_fr_depth_q <= gx_nfa_fr_depth_q - 1'b1;
         else gx_nfa_fr_depth_q <= {GX_DEPTH_W{1'b0}};
-        if (gx_nfa_ev_kind == GX_TE_DOC_END) gx_nfa_fr_doc_q <= gx_nfa_fr_doc_q + 1'b1;
       end
 
-      // Issue parent states
-      if (gx_nfa_is_npick != 2'd0) begin
-        gx_nfa_is_mask_q <= gx_nfa_is_rem;
-        gx_nfa_st_count_q[gx_nfa_is_parity_q] <= gx_nfa_st_count_q[gx_nfa_is_parity_q] +
-            {{(CNT_W - 2) {1'b0}}, gx_nfa_is_npick};
-      end
-      if (gx_nfa_obs_start) begin
-        gx_nfa_is_started_q <= 1'b1;
-        gx_nfa_obs_first_q  <= 1'b1;
-      end
+      // Issue parent words
       if (gx_nfa_is_load) begin
         gx_nfa_is_wvalid_q <= 1'b1;
         gx_nfa_is_mask_q   <= gx_stk_pw_mask;
@@ -954,54 +563,55 @@ module gx_nfa (
       if (gx_nfa_is_finish) begin
         gx_nfa_is_active_q <= 1'b0;
         gx_nfa_is_wvalid_q <= 1'b0;
-        gx_nfa_is_done_q[gx_nfa_is_parity_q] <= 1'b1;
+        gx_nfa_is_done_q[gx_nfa_is_step_q] <= 1'b1;
       end
 
-      // Release a finished step's context
-      for (l = 0; l < 2; l = l + 1) begin
-        if (gx_nfa_is_done_clr[l]) begin
-          gx_nfa_is_done_q[l]  <= 1'b0;
-          gx_nfa_pb_busy_q[l]  <= 1'b0;
-          gx_nfa_pb_count_q[l] <= 6'd0;
-        end
-      end
-
-      // Count probes per step
-      for (i = 0; i < 2; i = i + 1) begin
-        if (gx_nfa_launch && gx_nfa_fr_p == i[0]) gx_nfa_st_probes_q[i] <= {CNT_W{1'b0}};
-        else gx_nfa_st_probes_q[i] <= gx_nfa_st_probes_q[i] + gx_nfa_probe_n[i];
+      // Release a closed step's context
+      if (gx_nfa_step_close) begin
+        gx_nfa_is_done_q[gx_nfa_take_step]  <= 1'b0;
+        gx_nfa_pb_busy_q[gx_nfa_take_step]  <= 1'b0;
+        gx_nfa_pb_count_q[gx_nfa_take_step] <= 6'd0;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (gx_nfa_launch) begin
-      gx_nfa_pb_sym_q[gx_nfa_fr_p] <= gx_nfa_ev_sym;
-    end
+    if (gx_nfa_launch) gx_nfa_pb_sym_q[gx_nfa_fr_s] <= gx_nfa_ev_sym;
     if (gx_nfa_pred_write)
-      gx_nfa_pb_ids_q[gx_nfa_fr_p][gx_nfa_pb_count_q[gx_nfa_fr_p][4:0]*GX_PRED_W+:GX_PRED_W] <=
+      gx_nfa_pb_ids_q[gx_nfa_fr_s][gx_nfa_pb_count_q[gx_nfa_fr_s][4:0]*GX_PRED_W+:GX_PRED_W] <=
           gx_nfa_ev_pred;
   end
 
-  // Table bus, registered towards the RAMs so that no port path reaches them
+  // Table bus: find the lane, its bank and the row, and register them towards the RAMs
   reg [2:0] gx_nfa_tb_state_q;
-  wire [GX_TBUCKET_W-1:0] gx_nfa_lt_pick;
-  generate
-    if (GX_LANES == 2) begin : g_lt2
-      assign gx_nfa_lt_pick = gx_nfa_lt_bank ? gx_nfa_lt_rdata[1] : gx_nfa_lt_rdata[0];
-    end else begin : g_lt1
-      assign gx_nfa_lt_pick = gx_nfa_lt_rdata[0];
-    end
-  endgenerate
-  wire gx_nfa_tb_mine = gx_csr_tbl_sel == GX_TBL_NFA_HDR0 || gx_csr_tbl_sel == GX_TBL_NFA_HDR1 ||
-      gx_csr_tbl_sel == GX_TBL_NFA_TRANS0 || gx_csr_tbl_sel == GX_TBL_NFA_TRANS1;
+  wire gx_nfa_tb_trans = gx_csr_tbl_sel == GX_TBL_NFA_TRANS;
+  wire gx_nfa_tb_mine = gx_csr_tbl_sel == GX_TBL_NFA_HDR || gx_nfa_tb_trans;
+  wire [GX_NBANK_W-1:0] gx_nfa_tb_bank = gx_nfa_tb_trans ?
+      gx_csr_tbl_addr[GX_TBKT_W+:GX_NBANK_W] : gx_csr_tbl_addr[GX_NBANK_W-1:0];
+  wire [GX_TBL_ADDR_W-1:0] gx_nfa_tb_row = gx_nfa_tb_trans ?
+      {{(GX_TBL_ADDR_W - GX_TBKT_W) {1'b0}}, gx_csr_tbl_addr[GX_TBKT_W-1:0]} :
+      (gx_csr_tbl_addr >> GX_NBANK_W);
+  wire [GX_NBANK_W-1:0] gx_nfa_tb_lane = gx_nfa_tb_bank & BANK_LANE_MASK;
+  // A lane of the large build owns one bank, so only the small build reads this
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [GX_NBANK_W-1:0] gx_nfa_tb_lbank = gx_nfa_tb_bank >> LANE_W;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Select the read data of the accessed lane
+  reg [GX_TBUCKET_W-1:0] gx_nfa_lt_pick;
+  always @* begin
+    gx_nfa_lt_pick = {GX_TBUCKET_W{1'b0}};
+    for (l = 0; l < GX_LANES; l = l + 1) if (gx_nfa_lt_lane == l[GX_NBANK_W-1:0]) gx_nfa_lt_pick = gx_nfa_lt_rdata[l];
+  end
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gx_nfa_tb_state_q <= TB_IDLE;
       gx_nfa_lt_req <= 1'b0;
       gx_nfa_lt_we <= 1'b0;
       gx_nfa_lt_trans <= 1'b0;
+      gx_nfa_lt_lane <= {GX_NBANK_W{1'b0}};
       gx_nfa_lt_bank <= 1'b0;
+      gx_nfa_lt_row <= {GX_TBL_ADDR_W{1'b0}};
       gx_nfa_tbl_ack <= 1'b0;
       gx_nfa_tbl_rdata <= {GX_TBL_DATA_W{1'b0}};
     end else begin
@@ -1014,8 +624,10 @@ module gx_nfa (
             gx_nfa_tb_state_q <= TB_ISSUE;
             gx_nfa_lt_req <= 1'b1;
             gx_nfa_lt_we <= gx_csr_tbl_we;
-            gx_nfa_lt_trans <= gx_csr_tbl_sel[3];
-            gx_nfa_lt_bank <= gx_csr_tbl_sel[0];
+            gx_nfa_lt_trans <= gx_nfa_tb_trans;
+            gx_nfa_lt_lane <= gx_nfa_tb_lane;
+            gx_nfa_lt_bank <= gx_nfa_tb_lbank[0];
+            gx_nfa_lt_row <= gx_nfa_tb_row;
           end
         end
         TB_ISSUE: gx_nfa_tb_state_q <= TB_WAIT1;
@@ -1024,7 +636,9 @@ module gx_nfa (
           gx_nfa_tb_state_q <= TB_ACK;
           gx_nfa_tbl_ack <= 1'b1;
           if (!gx_nfa_lt_we)
-            gx_nfa_tbl_rdata <= {{(GX_TBL_DATA_W - GX_TBUCKET_W) {1'b0}}, gx_nfa_lt_pick};
+            gx_nfa_tbl_rdata <= {
+              {(GX_TBL_DATA_W - GX_TBUCKET_W) {1'b0}}, gx_nfa_lt_pick
+            };
         end
         default:  gx_nfa_tb_state_q <= TB_IDLE;
       endcase
@@ -1032,17 +646,8 @@ module gx_nfa (
   end
 
   // Idle when nothing is queued or in flight
-  reg gx_nfa_lanes_idle;
-  always @* begin
-    gx_nfa_lanes_idle = 1'b1;
-    for (l = 0; l < 2 * GX_LANES; l = l + 1)
-    if (!gx_nfa_pend_zero[l] || gx_nfa_hd_valid[l]) gx_nfa_lanes_idle = 1'b0;
-  end
-  wire gx_nfa_idle_now = gx_nfa_tq_count_q == 2'd0 && !gx_nfa_is_active_q &&
-      gx_nfa_bq_count_q == 4'd0 && !gx_nfa_cmd_valid_q && gx_nfa_oc_count_q == 3'd0 &&
-      gx_nfa_aq_count_q == {(AQ_IW + 1) {1'b0}} && !gx_nfa_ae_valid && !gx_nfa_op_valid && gx_nfa_lanes_idle &&
-      gx_nfa_credit_q == 4'd0 && !gx_nfa_credit_ret && !gx_nfa_pexc_v_q &&
-      gx_nfa_tb_state_q == TB_IDLE;
+  wire gx_nfa_idle_now = gx_nfa_tq_count_q == 2'd0 && !gx_nfa_is_active_q && !gx_nfa_col_busy &&
+      gx_nfa_lane_busy == {GX_LANES{1'b0}} && gx_nfa_tb_state_q == TB_IDLE;
 
   // Register the flag, and drop it at once for an arriving tag event so that
   // the unit never looks idle in the cycle after it took one

@@ -1,36 +1,32 @@
 // NFA probe lane
-module gx_nfa_lane #(
-    parameter BANKS = 1
-) (
+module gx_nfa_lane (
     clk,
     rst_n,
-    gx_nfa_in_valid,
-    gx_nfa_in_ready,
-    gx_nfa_in_state,
-    gx_nfa_in_step,
+    gx_nfa_iq_want,
+    gx_nfa_iq_states,
+    gx_nfa_iq_step,
+    gx_nfa_iq_push,
+    gx_nfa_iq_ready,
     gx_nfa_ctx_sym,
     gx_nfa_ctx_preds,
     gx_nfa_ctx_pvalid,
+    gx_nfa_accept_count,
+    gx_nfa_take_step,
+    gx_nfa_take_valid,
+    gx_nfa_take_mask,
     gx_nfa_hd_valid,
     gx_nfa_hd_single,
-    gx_nfa_hd_group0,
-    gx_nfa_hd_group1,
-    gx_nfa_hd_acc0,
-    gx_nfa_hd_acc1,
-    gx_nfa_accept_count,
-    gx_nfa_take_valid,
-    gx_nfa_take_step,
-    gx_nfa_take_mask,
+    gx_nfa_hd_group,
+    gx_nfa_hd_acc,
     gx_nfa_pend_zero,
     gx_nfa_fault,
     gx_nfa_fault_clear,
-    gx_nfa_probe,
-    gx_nfa_probe_step,
+    gx_nfa_busy,
     gx_nfa_lt_req,
     gx_nfa_lt_we,
     gx_nfa_lt_trans,
     gx_nfa_lt_bank,
-    gx_nfa_lt_addr,
+    gx_nfa_lt_row,
     gx_nfa_lt_wdata,
     gx_nfa_lt_rdata
 );
@@ -40,49 +36,54 @@ module gx_nfa_lane #(
   `include "gx_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam SPW = GX_SPW;
+  localparam BANKS = GX_NBANKS / GX_LANES;
+  localparam LANE_W = GX_NBANK_W - ((BANKS == 2) ? 1 : 0);
+  localparam NSTEP = 4;
+  localparam STEP_W = 2;
   localparam SLOTS = 12;
   localparam GROUP_W = SLOTS * GX_TGT_W;
+  localparam IQ_DEPTH = 8;
+  localparam IQ_IW = 3;
   localparam PQ_DEPTH = 8;
-  localparam OF_LIMIT = 5;
-  localparam OF_DEPTH = 8;
+  localparam OF_DEPTH = 4;
+  localparam OF_IW = 2;
   localparam CHAINS = 4;
   localparam NPRED = 32;
   localparam HOP_W = 6;
-  localparam PEND_W = 5;
-  localparam HA_W = GX_STATE_W - 1;
-  localparam PQ_W = 1 + GX_STATE_W + 4 * GX_TGT_W + 2 + 2 * GX_TBKT_W;
+  localparam PEND_W = 6;
+  localparam HA_W = GX_STATE_W - GX_NBANK_W;
+  localparam PQ_W = STEP_W + GX_STATE_W + 4 * GX_TGT_W + 2 + 2 * GX_TBKT_W;
 
   input wire clk;
   input wire rst_n;
-  input wire gx_nfa_in_valid;
-  output wire gx_nfa_in_ready;
-  input wire [GX_STATE_W-1:0] gx_nfa_in_state;
-  input wire gx_nfa_in_step;
-  input wire [2*GX_SYM_W-1:0] gx_nfa_ctx_sym;
-  input wire [2*NPRED*GX_PRED_W-1:0] gx_nfa_ctx_preds;
-  input wire [2*NPRED-1:0] gx_nfa_ctx_pvalid;
-  output wire [1:0] gx_nfa_hd_valid;
-  output wire [1:0] gx_nfa_hd_single;
-  output wire [GROUP_W-1:0] gx_nfa_hd_group0;
-  output wire [GROUP_W-1:0] gx_nfa_hd_group1;
-  output wire [SLOTS-1:0] gx_nfa_hd_acc0;
-  output wire [SLOTS-1:0] gx_nfa_hd_acc1;
+  input wire [SPW-1:0] gx_nfa_iq_want;
+  input wire [SPW*GX_STATE_W-1:0] gx_nfa_iq_states;
+  input wire [STEP_W-1:0] gx_nfa_iq_step;
+  input wire gx_nfa_iq_push;
+  output wire gx_nfa_iq_ready;
+  input wire [NSTEP*GX_SYM_W-1:0] gx_nfa_ctx_sym;
+  input wire [NSTEP*NPRED*GX_PRED_W-1:0] gx_nfa_ctx_preds;
+  input wire [NSTEP*NPRED-1:0] gx_nfa_ctx_pvalid;
   input wire [GX_STATE_W:0] gx_nfa_accept_count;
+  input wire [STEP_W-1:0] gx_nfa_take_step;
   input wire gx_nfa_take_valid;
-  input wire gx_nfa_take_step;
   input wire [SLOTS-1:0] gx_nfa_take_mask;
-  output wire [1:0] gx_nfa_pend_zero;
-  output wire [1:0] gx_nfa_fault;
-  input wire [1:0] gx_nfa_fault_clear;
-  output wire gx_nfa_probe;
-  output wire gx_nfa_probe_step;
+  output wire gx_nfa_hd_valid;
+  output wire gx_nfa_hd_single;
+  output wire [GROUP_W-1:0] gx_nfa_hd_group;
+  output wire [SLOTS-1:0] gx_nfa_hd_acc;
+  output wire gx_nfa_pend_zero;
+  output wire gx_nfa_fault;
+  input wire gx_nfa_fault_clear;
+  output reg gx_nfa_busy;
   input wire gx_nfa_lt_req;
   input wire gx_nfa_lt_we;
   input wire gx_nfa_lt_trans;
   input wire gx_nfa_lt_bank;
   // Only the low bits address a bank
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [GX_TBL_ADDR_W-1:0] gx_nfa_lt_addr;
+  input wire [GX_TBL_ADDR_W-1:0] gx_nfa_lt_row;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [GX_TBUCKET_W-1:0] gx_nfa_lt_wdata;
   output wire [GX_TBUCKET_W-1:0] gx_nfa_lt_rdata;
@@ -91,15 +92,81 @@ module gx_nfa_lane #(
   integer k;
   genvar gb;
 
+  // Issue queue: every state of a parent word that belongs to this lane in one cycle
+  reg [GX_STATE_W-1:0] gx_nfa_iq_state_q[0:IQ_DEPTH-1];
+  reg [STEP_W-1:0] gx_nfa_iq_step_q[0:IQ_DEPTH-1];
+  reg [IQ_IW:0] gx_nfa_iq_count_q;
+  reg [IQ_IW-1:0] gx_nfa_iq_rd_q, gx_nfa_iq_wr_q;
+  reg [IQ_IW:0] gx_nfa_iq_all;
+  reg [IQ_IW:0] gx_nfa_iq_n;
+  reg [IQ_IW-1:0] gx_nfa_iq_slot[0:SPW-1];
+  reg [SPW-1:0] gx_nfa_iq_write;
+  reg [SPW-1:0] gx_nfa_iq_first;
+  reg [GX_STATE_W-1:0] gx_nfa_byp_state;
+  wire gx_nfa_iq_empty = gx_nfa_iq_count_q == {(IQ_IW + 1) {1'b0}};
+  wire gx_nfa_byp;
+
+  // A state can skip the empty queue and go straight to the header read
+  always @* begin
+    gx_nfa_iq_first = {SPW{1'b0}};
+    gx_nfa_byp_state = {GX_STATE_W{1'b0}};
+    for (i = SPW - 1; i >= 0; i = i - 1) begin
+      if (gx_nfa_iq_want[i]) begin
+        gx_nfa_iq_first = {SPW{1'b0}};
+        gx_nfa_iq_first[i] = 1'b1;
+        gx_nfa_byp_state = gx_nfa_iq_states[i*GX_STATE_W+:GX_STATE_W];
+      end
+    end
+    gx_nfa_iq_write = gx_nfa_iq_want & ~(gx_nfa_byp ? gx_nfa_iq_first : {SPW{1'b0}});
+    gx_nfa_iq_all = {(IQ_IW + 1) {1'b0}};
+    gx_nfa_iq_n = {(IQ_IW + 1) {1'b0}};
+    for (i = 0; i < SPW; i = i + 1) begin
+      gx_nfa_iq_slot[i] = gx_nfa_iq_wr_q + gx_nfa_iq_n[IQ_IW-1:0];
+      gx_nfa_iq_n = gx_nfa_iq_n + gx_nfa_iq_write[i];
+      gx_nfa_iq_all = gx_nfa_iq_all + gx_nfa_iq_want[i];
+    end
+  end
+  assign gx_nfa_iq_ready = {1'b0, gx_nfa_iq_count_q} + {1'b0, gx_nfa_iq_all} <= IQ_DEPTH;
+
+  always @(posedge clk) begin
+    for (i = 0; i < SPW; i = i + 1) begin
+      if (gx_nfa_iq_push && gx_nfa_iq_write[i]) begin
+        gx_nfa_iq_state_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_states[i*GX_STATE_W+:GX_STATE_W];
+        gx_nfa_iq_step_q[gx_nfa_iq_slot[i]]  <= gx_nfa_iq_step;
+      end
+    end
+  end
+
   // Header read
   reg gx_nfa_h1_v, gx_nfa_h2_v;
   reg [GX_STATE_W-1:0] gx_nfa_h1_state, gx_nfa_h2_state;
-  reg gx_nfa_h1_step, gx_nfa_h2_step;
+  reg [STEP_W-1:0] gx_nfa_h1_step, gx_nfa_h2_step;
   reg  [3:0] gx_nfa_pq_count_q;
   wire [4:0] gx_nfa_pq_used = {1'b0, gx_nfa_pq_count_q} + gx_nfa_h1_v + gx_nfa_h2_v;
-  assign gx_nfa_in_ready = gx_nfa_pq_used < PQ_DEPTH;
-  wire gx_nfa_in_fire = gx_nfa_in_valid && gx_nfa_in_ready;
+  wire gx_nfa_in_room = gx_nfa_pq_used < PQ_DEPTH;
+  assign gx_nfa_byp = gx_nfa_iq_empty && gx_nfa_iq_push && gx_nfa_iq_want != {SPW{1'b0}} &&
+      gx_nfa_in_room;
+  wire gx_nfa_in_fire = (!gx_nfa_iq_empty && gx_nfa_in_room) || gx_nfa_byp;
+  wire gx_nfa_iq_pop = !gx_nfa_iq_empty && gx_nfa_in_room;
+  wire [GX_STATE_W-1:0] gx_nfa_in_state = gx_nfa_iq_empty ? gx_nfa_byp_state :
+      gx_nfa_iq_state_q[gx_nfa_iq_rd_q];
+  wire [STEP_W-1:0] gx_nfa_in_step = gx_nfa_iq_empty ? gx_nfa_iq_step :
+      gx_nfa_iq_step_q[gx_nfa_iq_rd_q];
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_nfa_iq_count_q <= {(IQ_IW + 1) {1'b0}};
+      gx_nfa_iq_rd_q <= {IQ_IW{1'b0}};
+      gx_nfa_iq_wr_q <= {IQ_IW{1'b0}};
+    end else begin
+      gx_nfa_iq_count_q <= gx_nfa_iq_count_q + (gx_nfa_iq_push ? gx_nfa_iq_n : {(IQ_IW + 1) {1'b0}}) -
+          {{IQ_IW{1'b0}}, gx_nfa_iq_pop};
+      if (gx_nfa_iq_push) gx_nfa_iq_wr_q <= gx_nfa_iq_wr_q + gx_nfa_iq_n[IQ_IW-1:0];
+      if (gx_nfa_iq_pop) gx_nfa_iq_rd_q <= gx_nfa_iq_rd_q + 1'b1;
+    end
+  end
+
+  // Banks of this lane
   wire [GX_HDR_W-1:0] gx_nfa_hdr_rdata[0:BANKS-1];
   wire [GX_TBUCKET_W-1:0] gx_nfa_bkt_rdata[0:BANKS-1];
   wire [GX_HDR_W-1:0] gx_nfa_hdr;
@@ -107,20 +174,20 @@ module gx_nfa_lane #(
   wire gx_nfa_bkt_re;
   wire [GX_TBKT_W-1:0] gx_nfa_bkt_addr;
   wire gx_nfa_bkt_bank;
-  wire gx_nfa_in_bank = (BANKS == 2) ? gx_nfa_in_state[0] : 1'b0;
+  wire gx_nfa_in_bank = (BANKS == 2) ? gx_nfa_in_state[LANE_W] : 1'b0;
 
   generate
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
       wire gx_nfa_lt_here = gx_nfa_lt_req && (BANKS == 1 || gx_nfa_lt_bank == gb[0]);
       gx_ram_1rw #(
-          .DEPTH(GX_STATES / 2),
+          .DEPTH(GX_STATES / GX_NBANKS),
           .WIDTH(GX_HDR_W),
           .AW   (HA_W)
       ) u_hdr (
           .clk(clk),
           .req((gx_nfa_lt_here && !gx_nfa_lt_trans) || (gx_nfa_in_fire && gx_nfa_in_bank == gb[0])),
           .we(gx_nfa_lt_req && gx_nfa_lt_we),
-          .addr(gx_nfa_lt_req ? gx_nfa_lt_addr[HA_W-1:0] : gx_nfa_in_state[GX_STATE_W-1:1]),
+          .addr(gx_nfa_lt_req ? gx_nfa_lt_row[HA_W-1:0] : gx_nfa_in_state[GX_STATE_W-1:GX_NBANK_W]),
           .wdata(gx_nfa_lt_wdata[GX_HDR_W-1:0]),
           .rdata(gx_nfa_hdr_rdata[gb])
       );
@@ -132,7 +199,7 @@ module gx_nfa_lane #(
           .clk(clk),
           .req((gx_nfa_lt_here && gx_nfa_lt_trans) || (gx_nfa_bkt_re && gx_nfa_bkt_bank == gb[0])),
           .we(gx_nfa_lt_req && gx_nfa_lt_we),
-          .addr(gx_nfa_lt_req ? gx_nfa_lt_addr[GX_TBKT_W-1:0] : gx_nfa_bkt_addr),
+          .addr(gx_nfa_lt_req ? gx_nfa_lt_row[GX_TBKT_W-1:0] : gx_nfa_bkt_addr),
           .wdata(gx_nfa_lt_wdata),
           .rdata(gx_nfa_bkt_rdata[gb])
       );
@@ -227,14 +294,15 @@ module gx_nfa_lane #(
   reg gx_nfa_pq_sub_q;
   wire gx_nfa_pq_pop;
   wire [PQ_W-1:0] gx_nfa_pq_head = gx_nfa_pq_q[gx_nfa_pq_rd_q];
-  wire gx_nfa_pq_step = gx_nfa_pq_head[0];
-  wire [GX_STATE_W-1:0] gx_nfa_pq_state = gx_nfa_pq_head[1+:GX_STATE_W];
-  wire [4*GX_TGT_W-1:0] gx_nfa_pq_direct = gx_nfa_pq_head[1+GX_STATE_W+:4*GX_TGT_W];
-  wire gx_nfa_pq_pn = gx_nfa_pq_head[1+GX_STATE_W+4*GX_TGT_W];
-  wire gx_nfa_pq_pw = gx_nfa_pq_head[2+GX_STATE_W+4*GX_TGT_W];
-  wire [GX_TBKT_W-1:0] gx_nfa_pq_bkt_n = gx_nfa_pq_head[3+GX_STATE_W+4*GX_TGT_W+:GX_TBKT_W];
+  wire [STEP_W-1:0] gx_nfa_pq_step = gx_nfa_pq_head[0+:STEP_W];
+  wire [GX_STATE_W-1:0] gx_nfa_pq_state = gx_nfa_pq_head[STEP_W+:GX_STATE_W];
+  wire [4*GX_TGT_W-1:0] gx_nfa_pq_direct = gx_nfa_pq_head[STEP_W+GX_STATE_W+:4*GX_TGT_W];
+  wire gx_nfa_pq_pn = gx_nfa_pq_head[STEP_W+GX_STATE_W+4*GX_TGT_W];
+  wire gx_nfa_pq_pw = gx_nfa_pq_head[STEP_W+1+GX_STATE_W+4*GX_TGT_W];
+  wire [GX_TBKT_W-1:0] gx_nfa_pq_bkt_n =
+      gx_nfa_pq_head[STEP_W+2+GX_STATE_W+4*GX_TGT_W+:GX_TBKT_W];
   wire [GX_TBKT_W-1:0] gx_nfa_pq_bkt_w =
-      gx_nfa_pq_head[3+GX_STATE_W+4*GX_TGT_W+GX_TBKT_W+:GX_TBKT_W];
+      gx_nfa_pq_head[STEP_W+2+GX_STATE_W+4*GX_TGT_W+GX_TBKT_W+:GX_TBKT_W];
 
   wire gx_nfa_pq_push;
   always @(posedge clk) begin
@@ -252,7 +320,7 @@ module gx_nfa_lane #(
 
   // Probe pipeline registers
   reg gx_nfa_r1_v, gx_nfa_r2_v;
-  reg gx_nfa_r1_step, gx_nfa_r2_step;
+  reg [STEP_W-1:0] gx_nfa_r1_step, gx_nfa_r2_step;
   reg gx_nfa_r1_probe, gx_nfa_r2_probe;
   reg gx_nfa_r1_wild, gx_nfa_r2_wild;
   reg [GX_STATE_W-1:0] gx_nfa_r1_state, gx_nfa_r2_state;
@@ -263,8 +331,8 @@ module gx_nfa_lane #(
   // Select the bank of each datapath read
   generate
     if (BANKS == 2) begin : g_sel2
-      assign gx_nfa_hdr = gx_nfa_h2_state[0] ? gx_nfa_hdr_rdata[1] : gx_nfa_hdr_rdata[0];
-      assign gx_nfa_bucket = gx_nfa_r2_state[0] ? gx_nfa_bkt_rdata[1] : gx_nfa_bkt_rdata[0];
+      assign gx_nfa_hdr = gx_nfa_h2_state[LANE_W] ? gx_nfa_hdr_rdata[1] : gx_nfa_hdr_rdata[0];
+      assign gx_nfa_bucket = gx_nfa_r2_state[LANE_W] ? gx_nfa_bkt_rdata[1] : gx_nfa_bkt_rdata[0];
     end else begin : g_sel1
       assign gx_nfa_hdr = gx_nfa_hdr_rdata[0];
       assign gx_nfa_bucket = gx_nfa_bkt_rdata[0];
@@ -273,33 +341,34 @@ module gx_nfa_lane #(
 
   // Chain continuations
   reg [CHAINS-1:0] gx_nfa_cs_v_q;
-  reg [CHAINS-1:0] gx_nfa_cs_step_q;
+  reg [STEP_W-1:0] gx_nfa_cs_step_q[0:CHAINS-1];
   reg [CHAINS-1:0] gx_nfa_cs_wild_q;
   reg [GX_STATE_W-1:0] gx_nfa_cs_state_q[0:CHAINS-1];
   reg [GX_TBKT_W-1:0] gx_nfa_cs_bkt_q[0:CHAINS-1];
   reg [HOP_W-1:0] gx_nfa_cs_hop_q[0:CHAINS-1];
 
-  // Output FIFOs, one per step parity
-  reg [GROUP_W-1:0] gx_nfa_of_q[0:1][0:OF_DEPTH-1];
-  reg [SLOTS-1:0] gx_nfa_of_acc_q[0:1][0:OF_DEPTH-1];
-  reg [3:0] gx_nfa_of_count_q[0:1];
-  reg [2:0] gx_nfa_of_rd_q[0:1];
-  reg [2:0] gx_nfa_of_wr_q[0:1];
-  reg [SLOTS-1:0] gx_nfa_of_taken_q[0:1];
+  // Output FIFOs, one per step in flight
+  reg [GROUP_W-1:0] gx_nfa_of_q[0:NSTEP-1][0:OF_DEPTH-1];
+  reg [SLOTS-1:0] gx_nfa_of_acc_q[0:NSTEP-1][0:OF_DEPTH-1];
+  reg [OF_IW:0] gx_nfa_of_count_q[0:NSTEP-1];
+  reg [OF_IW-1:0] gx_nfa_of_rd_q[0:NSTEP-1];
+  reg [OF_IW-1:0] gx_nfa_of_wr_q[0:NSTEP-1];
+  reg [SLOTS-1:0] gx_nfa_of_taken_q[0:NSTEP-1];
 
-  // Count groups headed for each parity
-  reg [3:0] gx_nfa_infl[0:1];
+  // Count groups headed for each step's FIFO
+  reg [3:0] gx_nfa_infl[0:NSTEP-1];
   reg [2:0] gx_nfa_cs_busy;
-  reg [1:0] gx_nfa_credit;
+  reg [NSTEP-1:0] gx_nfa_credit;
   always @* begin
     gx_nfa_cs_busy = 3'd0;
-    for (k = 0; k < 2; k = k + 1) begin
-      gx_nfa_infl[k] = gx_nfa_of_count_q[k];
-      if (gx_nfa_r1_v && gx_nfa_r1_step == k[0]) gx_nfa_infl[k] = gx_nfa_infl[k] + 1'b1;
-      if (gx_nfa_r2_v && gx_nfa_r2_step == k[0]) gx_nfa_infl[k] = gx_nfa_infl[k] + 1'b1;
+    for (k = 0; k < NSTEP; k = k + 1) begin
+      gx_nfa_infl[k] = {1'b0, gx_nfa_of_count_q[k]};
+      if (gx_nfa_r1_v && gx_nfa_r1_step == k[STEP_W-1:0]) gx_nfa_infl[k] = gx_nfa_infl[k] + 1'b1;
+      if (gx_nfa_r2_v && gx_nfa_r2_step == k[STEP_W-1:0]) gx_nfa_infl[k] = gx_nfa_infl[k] + 1'b1;
       for (i = 0; i < CHAINS; i = i + 1)
-      if (gx_nfa_cs_v_q[i] && gx_nfa_cs_step_q[i] == k[0]) gx_nfa_infl[k] = gx_nfa_infl[k] + 1'b1;
-      gx_nfa_credit[k] = gx_nfa_infl[k] < OF_LIMIT;
+      if (gx_nfa_cs_v_q[i] && gx_nfa_cs_step_q[i] == k[STEP_W-1:0])
+        gx_nfa_infl[k] = gx_nfa_infl[k] + 1'b1;
+      gx_nfa_credit[k] = gx_nfa_infl[k] < OF_DEPTH;
     end
     for (i = 0; i < CHAINS; i = i + 1) if (gx_nfa_cs_v_q[i]) gx_nfa_cs_busy = gx_nfa_cs_busy + 1'b1;
     if (gx_nfa_r1_v && gx_nfa_r1_probe) gx_nfa_cs_busy = gx_nfa_cs_busy + 1'b1;
@@ -324,7 +393,7 @@ module gx_nfa_lane #(
   wire gx_nfa_pq_nonempty = gx_nfa_pq_count_q != 4'd0;
   wire gx_nfa_hq_v = gx_nfa_pq_nonempty || gx_nfa_h2_v;
   wire gx_nfa_hq_sub = gx_nfa_pq_nonempty && gx_nfa_pq_sub_q;
-  wire gx_nfa_hq_step = gx_nfa_pq_nonempty ? gx_nfa_pq_step : gx_nfa_h2_step;
+  wire [STEP_W-1:0] gx_nfa_hq_step = gx_nfa_pq_nonempty ? gx_nfa_pq_step : gx_nfa_h2_step;
   wire gx_nfa_hq_pn = gx_nfa_pq_nonempty ? gx_nfa_pq_pn : gx_nfa_h2_pn;
   wire gx_nfa_hq_pw = gx_nfa_pq_nonempty ? gx_nfa_pq_pw : gx_nfa_h2_pw;
   wire [GX_STATE_W-1:0] gx_nfa_hq_state = gx_nfa_pq_nonempty ? gx_nfa_pq_state : gx_nfa_h2_state;
@@ -344,7 +413,8 @@ module gx_nfa_lane #(
 
   // Issue slot
   wire gx_nfa_p_v = gx_nfa_cs_pick_v || gx_nfa_head_go;
-  wire gx_nfa_p_step = gx_nfa_cs_pick_v ? gx_nfa_cs_step_q[gx_nfa_cs_pick] : gx_nfa_hq_step;
+  wire [STEP_W-1:0] gx_nfa_p_step = gx_nfa_cs_pick_v ? gx_nfa_cs_step_q[gx_nfa_cs_pick] :
+      gx_nfa_hq_step;
   wire gx_nfa_p_probe = gx_nfa_cs_pick_v || gx_nfa_head_probe;
   wire gx_nfa_p_wild = gx_nfa_cs_pick_v ? gx_nfa_cs_wild_q[gx_nfa_cs_pick] :
       (gx_nfa_hq_sub || !gx_nfa_hq_pn);
@@ -358,9 +428,13 @@ module gx_nfa_lane #(
 
   assign gx_nfa_bkt_re = gx_nfa_p_v && gx_nfa_p_probe;
   assign gx_nfa_bkt_addr = gx_nfa_p_bkt;
-  assign gx_nfa_bkt_bank = (BANKS == 2) ? gx_nfa_p_state[0] : 1'b0;
-  assign gx_nfa_probe = gx_nfa_head_go && gx_nfa_head_probe;
-  assign gx_nfa_probe_step = gx_nfa_hq_step;
+  assign gx_nfa_bkt_bank = (BANKS == 2) ? gx_nfa_p_state[LANE_W] : 1'b0;
+
+  // First bucket of a (state, symbol) probe, which the bound checker counts
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire gx_nfa_probe = gx_nfa_head_go && gx_nfa_head_probe;
+  wire [STEP_W-1:0] gx_nfa_probe_step = gx_nfa_hq_step;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     gx_nfa_r1_step <= gx_nfa_p_step;
@@ -473,33 +547,42 @@ module gx_nfa_lane #(
     end
   end
 
-  // Work counts and table faults per parity
+  // States of each step pushed into the issue queue this cycle
+  reg [IQ_IW:0] gx_nfa_iq_add[0:NSTEP-1];
+  always @* begin
+    for (k = 0; k < NSTEP; k = k + 1)
+    gx_nfa_iq_add[k] = (gx_nfa_iq_push && gx_nfa_iq_step == k[STEP_W-1:0]) ? gx_nfa_iq_all :
+        {(IQ_IW + 1) {1'b0}};
+  end
+
+  // Work counts and table faults per step
   wire gx_nfa_take_pop;
-  reg [PEND_W-1:0] gx_nfa_pend_q[0:1];
-  reg [1:0] gx_nfa_fault_q;
+  reg [PEND_W-1:0] gx_nfa_pend_q[0:NSTEP-1];
+  reg [NSTEP-1:0] gx_nfa_fault_q;
   wire gx_nfa_r2_push = gx_nfa_r2_v && (|gx_nfa_group_valid);
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (k = 0; k < 2; k = k + 1) begin
+      for (k = 0; k < NSTEP; k = k + 1) begin
         gx_nfa_pend_q[k] <= {PEND_W{1'b0}};
-        gx_nfa_of_count_q[k] <= 4'd0;
-        gx_nfa_of_rd_q[k] <= 3'd0;
-        gx_nfa_of_wr_q[k] <= 3'd0;
+        gx_nfa_of_count_q[k] <= {(OF_IW + 1) {1'b0}};
+        gx_nfa_of_rd_q[k] <= {OF_IW{1'b0}};
+        gx_nfa_of_wr_q[k] <= {OF_IW{1'b0}};
         gx_nfa_of_taken_q[k] <= {SLOTS{1'b0}};
       end
-      gx_nfa_fault_q <= 2'b00;
+      gx_nfa_fault_q <= {NSTEP{1'b0}};
     end else begin
-      for (k = 0; k < 2; k = k + 1) begin
+      for (k = 0; k < NSTEP; k = k + 1) begin
         gx_nfa_pend_q[k] <= gx_nfa_pend_q[k]
-            + (gx_nfa_in_fire && gx_nfa_in_step == k[0])
-            + (gx_nfa_head_split && gx_nfa_hq_step == k[0])
-            + (gx_nfa_spawn && gx_nfa_r2_step == k[0])
-            - (gx_nfa_r2_v && gx_nfa_r2_step == k[0]);
+            + {{(PEND_W - IQ_IW - 1) {1'b0}}, gx_nfa_iq_add[k]}
+            + (gx_nfa_head_split && gx_nfa_hq_step == k[STEP_W-1:0])
+            + (gx_nfa_spawn && gx_nfa_r2_step == k[STEP_W-1:0])
+            - (gx_nfa_r2_v && gx_nfa_r2_step == k[STEP_W-1:0]);
         gx_nfa_of_count_q[k] <= gx_nfa_of_count_q[k]
-            + (gx_nfa_r2_push && gx_nfa_r2_step == k[0])
-            - (gx_nfa_take_pop && gx_nfa_take_step == k[0]);
-        if (gx_nfa_r2_push && gx_nfa_r2_step == k[0]) gx_nfa_of_wr_q[k] <= gx_nfa_of_wr_q[k] + 1'b1;
-        if (gx_nfa_take_valid && gx_nfa_take_step == k[0]) begin
+            + (gx_nfa_r2_push && gx_nfa_r2_step == k[STEP_W-1:0])
+            - (gx_nfa_take_pop && gx_nfa_take_step == k[STEP_W-1:0]);
+        if (gx_nfa_r2_push && gx_nfa_r2_step == k[STEP_W-1:0])
+          gx_nfa_of_wr_q[k] <= gx_nfa_of_wr_q[k] + 1'b1;
+        if (gx_nfa_take_valid && gx_nfa_take_step == k[STEP_W-1:0]) begin
           if (gx_nfa_take_pop) begin
             gx_nfa_of_rd_q[k] <= gx_nfa_of_rd_q[k] + 1'b1;
             gx_nfa_of_taken_q[k] <= {SLOTS{1'b0}};
@@ -507,8 +590,8 @@ module gx_nfa_lane #(
             gx_nfa_of_taken_q[k] <= gx_nfa_of_taken_q[k] | gx_nfa_take_mask;
           end
         end
-        if (gx_nfa_fault_clear[k]) gx_nfa_fault_q[k] <= 1'b0;
-        else if (gx_nfa_r2_fault && gx_nfa_r2_step == k[0]) gx_nfa_fault_q[k] <= 1'b1;
+        if (gx_nfa_fault_clear && gx_nfa_take_step == k[STEP_W-1:0]) gx_nfa_fault_q[k] <= 1'b0;
+        else if (gx_nfa_r2_fault && gx_nfa_r2_step == k[STEP_W-1:0]) gx_nfa_fault_q[k] <= 1'b1;
       end
     end
   end
@@ -520,31 +603,32 @@ module gx_nfa_lane #(
     end
   end
 
-  // Heads with taken slots removed
-  reg [GROUP_W-1:0] gx_nfa_hd[0:1];
-  reg [SLOTS-1:0] gx_nfa_hd_rem[0:1];
+  // Head of the collected step with its taken slots removed
+  reg [GROUP_W-1:0] gx_nfa_hd;
+  reg [SLOTS-1:0] gx_nfa_hd_rem;
   always @* begin
-    for (k = 0; k < 2; k = k + 1) begin
-      gx_nfa_hd[k] = gx_nfa_of_q[k][gx_nfa_of_rd_q[k]];
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        if (gx_nfa_of_taken_q[k][i]) gx_nfa_hd[k][i*GX_TGT_W] = 1'b0;
-        gx_nfa_hd_rem[k][i] = gx_nfa_hd[k][i*GX_TGT_W];
-      end
+    gx_nfa_hd = gx_nfa_of_q[gx_nfa_take_step][gx_nfa_of_rd_q[gx_nfa_take_step]];
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (gx_nfa_of_taken_q[gx_nfa_take_step][i]) gx_nfa_hd[i*GX_TGT_W] = 1'b0;
+      gx_nfa_hd_rem[i] = gx_nfa_hd[i*GX_TGT_W];
     end
   end
   assign gx_nfa_take_pop = gx_nfa_take_valid &&
-      ((gx_nfa_hd_rem[gx_nfa_take_step] & ~gx_nfa_take_mask) == {SLOTS{1'b0}});
+      ((gx_nfa_hd_rem & ~gx_nfa_take_mask) == {SLOTS{1'b0}});
 
-  assign gx_nfa_hd_valid[0] = gx_nfa_of_count_q[0] != 4'd0;
-  assign gx_nfa_hd_valid[1] = gx_nfa_of_count_q[1] != 4'd0;
-  assign gx_nfa_hd_single[0] = gx_nfa_of_count_q[0] == 4'd1;
-  assign gx_nfa_hd_single[1] = gx_nfa_of_count_q[1] == 4'd1;
-  assign gx_nfa_hd_acc0 = gx_nfa_of_acc_q[0][gx_nfa_of_rd_q[0]];
-  assign gx_nfa_hd_acc1 = gx_nfa_of_acc_q[1][gx_nfa_of_rd_q[1]];
-  assign gx_nfa_hd_group0 = gx_nfa_hd[0];
-  assign gx_nfa_hd_group1 = gx_nfa_hd[1];
-  assign gx_nfa_pend_zero[0] = gx_nfa_pend_q[0] == {PEND_W{1'b0}};
-  assign gx_nfa_pend_zero[1] = gx_nfa_pend_q[1] == {PEND_W{1'b0}};
-  assign gx_nfa_fault = gx_nfa_fault_q;
+  assign gx_nfa_hd_valid = gx_nfa_of_count_q[gx_nfa_take_step] != {(OF_IW + 1) {1'b0}};
+  assign gx_nfa_hd_single = gx_nfa_of_count_q[gx_nfa_take_step] == {{OF_IW{1'b0}}, 1'b1};
+  assign gx_nfa_hd_acc = gx_nfa_of_acc_q[gx_nfa_take_step][gx_nfa_of_rd_q[gx_nfa_take_step]];
+  assign gx_nfa_hd_group = gx_nfa_hd;
+  assign gx_nfa_pend_zero = gx_nfa_pend_q[gx_nfa_take_step] == {PEND_W{1'b0}};
+  assign gx_nfa_fault = gx_nfa_fault_q[gx_nfa_take_step];
+
+  // Any work left in the lane
+  always @* begin
+    gx_nfa_busy = gx_nfa_iq_count_q != {(IQ_IW + 1) {1'b0}};
+    for (k = 0; k < NSTEP; k = k + 1)
+    if (gx_nfa_pend_q[k] != {PEND_W{1'b0}} || gx_nfa_of_count_q[k] != {(OF_IW + 1) {1'b0}})
+      gx_nfa_busy = 1'b1;
+  end
 
 endmodule

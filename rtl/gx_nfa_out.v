@@ -10,11 +10,8 @@ module gx_nfa_out (
     gx_nfa_ev_status,
     gx_nfa_ev_code,
     gx_nfa_fail_set,
-    gx_nfa_fail_doc,
     gx_nfa_fail_off,
     gx_nfa_fail_code,
-    gx_nfa_unres_valid,
-    gx_nfa_unres_doc,
     gx_nfa_aq_count,
     gx_nfa_fail_pending,
     gx_nfa_ae_valid,
@@ -31,10 +28,10 @@ module gx_nfa_out (
   `include "gx_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam SPW = 2 * GX_LANES;
-  localparam DOC_W = 4;
-  localparam AQ_DEPTH = 32;
-  localparam AQ_IW = 5;
+  localparam SPW = GX_SPW;
+  localparam NP_W = 4;
+  localparam AQ_IW = (SPW >= 8) ? 6 : 5;
+  localparam AQ_DEPTH = 1 << AQ_IW;
   localparam AQ_W = 2 + GX_QID_W + GX_OFF_W + 2 + 4;
   localparam SEEN_N = 1 << GX_QID_W;
 
@@ -51,11 +48,8 @@ module gx_nfa_out (
   input wire [1:0] gx_nfa_ev_status;
   input wire [3:0] gx_nfa_ev_code;
   input wire gx_nfa_fail_set;
-  input wire [DOC_W-1:0] gx_nfa_fail_doc;
   input wire [GX_OFF_W-1:0] gx_nfa_fail_off;
   input wire [3:0] gx_nfa_fail_code;
-  input wire gx_nfa_unres_valid;
-  input wire [DOC_W-1:0] gx_nfa_unres_doc;
   output wire [AQ_IW:0] gx_nfa_aq_count;
   output reg gx_nfa_fail_pending;
   output reg gx_nfa_ae_valid;
@@ -71,8 +65,8 @@ module gx_nfa_out (
 
   reg [AQ_W-1:0] gx_nfa_aq_q[0:AQ_DEPTH-1];
   reg [AQ_IW-1:0] gx_nfa_aq_rd_q, gx_nfa_aq_wr_q;
-  reg [DOC_W-1:0] gx_nfa_out_doc_q;
-  reg [DOC_W-1:0] gx_nfa_fail_doc_q;
+  reg [AQ_IW:0] gx_nfa_ends_q;
+  reg [AQ_IW:0] gx_nfa_fail_ahead_q;
   reg [GX_OFF_W-1:0] gx_nfa_fail_off_q;
   reg [3:0] gx_nfa_fail_code_q;
   reg gx_nfa_drop_q;
@@ -134,15 +128,15 @@ module gx_nfa_out (
   end
 
   // Count and place the staged entries
-  reg [2:0] gx_nfa_npush;
+  reg [NP_W-1:0] gx_nfa_npush;
   reg [AQ_IW-1:0] gx_nfa_aq_idx[0:SPW-1];
   always @* begin
-    gx_nfa_npush = {2'b00, gx_nfa_ev_push_s1};
+    gx_nfa_npush = {{(NP_W - 1) {1'b0}}, gx_nfa_ev_push_s1};
     for (i = 0; i < SPW; i = i + 1) gx_nfa_npush = gx_nfa_npush + gx_nfa_acc_new[i];
     gx_nfa_aq_idx[0] = gx_nfa_aq_wr_q;
     for (i = 1; i < SPW; i = i + 1) gx_nfa_aq_idx[i] = gx_nfa_aq_idx[i-1] + gx_nfa_acc_new[i-1];
   end
-  assign gx_nfa_aq_count = gx_nfa_aq_fill_q + {{(AQ_IW - 2) {1'b0}}, gx_nfa_npush};
+  assign gx_nfa_aq_count = gx_nfa_aq_fill_q + {{(AQ_IW + 1 - NP_W) {1'b0}}, gx_nfa_npush};
 
   always @(posedge clk) begin
     for (i = 0; i < SPW; i = i + 1) begin
@@ -155,23 +149,22 @@ module gx_nfa_out (
   end
 
 
-  // Pick the next output: the failure first, then the queue head
+  // Pick the next output: the failure first, then the queue head.
+  // A failure belongs to the document after the document ends still queued when it was
+  // raised, because a document end enters the queue only after its steps have resolved.
   wire gx_nfa_aq_nonempty = gx_nfa_aq_fill_q != {(AQ_IW + 1) {1'b0}};
   wire [AQ_W-1:0] gx_nfa_aq_head = gx_nfa_aq_q[gx_nfa_aq_rd_q];
   wire [1:0] gx_nfa_aq_kind = gx_nfa_aq_head[1:0];
   wire gx_nfa_ae_free = !gx_nfa_ae_valid || gx_res_ae_ready;
   wire gx_nfa_send_fail = gx_nfa_ae_free && gx_nfa_fail_pending &&
-      gx_nfa_fail_doc_q == gx_nfa_out_doc_q;
+      gx_nfa_fail_ahead_q == {(AQ_IW + 1) {1'b0}};
   wire gx_nfa_aq_drop = gx_nfa_aq_nonempty && gx_nfa_drop_q && gx_nfa_aq_kind != GX_AE_DOC_END &&
       !gx_nfa_send_fail;
-
-  // Hold a document end while one of its steps may still fail
-  wire gx_nfa_doc_end_hold = gx_nfa_aq_kind == GX_AE_DOC_END &&
-      ((gx_nfa_unres_valid && gx_nfa_unres_doc == gx_nfa_out_doc_q) ||
-       (gx_nfa_fail_pending && gx_nfa_fail_doc_q == gx_nfa_out_doc_q));
   wire gx_nfa_aq_send = gx_nfa_ae_free && gx_nfa_aq_nonempty && !gx_nfa_send_fail &&
-      !gx_nfa_aq_drop && !gx_nfa_doc_end_hold;
+      !gx_nfa_aq_drop;
   wire gx_nfa_aq_pop = gx_nfa_aq_drop || gx_nfa_aq_send;
+  wire gx_nfa_end_in = gx_nfa_ev_push && gx_nfa_ev_kind == GX_AE_DOC_END;
+  wire gx_nfa_end_out = gx_nfa_aq_send && gx_nfa_aq_kind == GX_AE_DOC_END;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,7 +172,8 @@ module gx_nfa_out (
       gx_nfa_aq_rd_q <= {AQ_IW{1'b0}};
       gx_nfa_aq_wr_q <= {AQ_IW{1'b0}};
       gx_nfa_fail_pending <= 1'b0;
-      gx_nfa_fail_doc_q <= {DOC_W{1'b0}};
+      gx_nfa_ends_q <= {(AQ_IW + 1) {1'b0}};
+      gx_nfa_fail_ahead_q <= {(AQ_IW + 1) {1'b0}};
       gx_nfa_fail_off_q <= {GX_OFF_W{1'b0}};
       gx_nfa_fail_code_q <= 4'd0;
       gx_nfa_ae_valid <= 1'b0;
@@ -189,20 +183,22 @@ module gx_nfa_out (
       gx_nfa_ae_status <= 2'd0;
       gx_nfa_ae_code <= 4'd0;
       gx_nfa_drop_q <= 1'b0;
-      gx_nfa_out_doc_q <= {DOC_W{1'b0}};
     end else begin
-      gx_nfa_aq_fill_q <= gx_nfa_aq_fill_q + {{(AQ_IW - 2) {1'b0}}, gx_nfa_npush} -
+      gx_nfa_aq_fill_q <= gx_nfa_aq_fill_q + {{(AQ_IW + 1 - NP_W) {1'b0}}, gx_nfa_npush} -
           {{AQ_IW{1'b0}}, gx_nfa_aq_pop};
-      gx_nfa_aq_wr_q <= gx_nfa_aq_wr_q + {{(AQ_IW - 3) {1'b0}}, gx_nfa_npush};
+      gx_nfa_aq_wr_q <= gx_nfa_aq_wr_q + {{(AQ_IW - NP_W) {1'b0}}, gx_nfa_npush};
+      gx_nfa_ends_q <= gx_nfa_ends_q + gx_nfa_end_in - gx_nfa_end_out;
       if (gx_nfa_aq_pop) gx_nfa_aq_rd_q <= gx_nfa_aq_rd_q + 1'b1;
 
       if (gx_nfa_fail_set) begin
         gx_nfa_fail_pending <= 1'b1;
-        gx_nfa_fail_doc_q   <= gx_nfa_fail_doc;
+        gx_nfa_fail_ahead_q <= gx_nfa_ends_q - gx_nfa_end_out;
         gx_nfa_fail_off_q   <= gx_nfa_fail_off;
         gx_nfa_fail_code_q  <= gx_nfa_fail_code;
       end else if (gx_nfa_send_fail) begin
         gx_nfa_fail_pending <= 1'b0;
+      end else if (gx_nfa_end_out) begin
+        gx_nfa_fail_ahead_q <= gx_nfa_fail_ahead_q - 1'b1;
       end
 
       if (gx_nfa_ae_free) gx_nfa_ae_valid <= gx_nfa_send_fail || gx_nfa_aq_send;
@@ -219,10 +215,7 @@ module gx_nfa_out (
         gx_nfa_ae_off <= gx_nfa_aq_head[2+GX_QID_W+:GX_OFF_W];
         gx_nfa_ae_status <= gx_nfa_aq_head[2+GX_QID_W+GX_OFF_W+:2];
         gx_nfa_ae_code <= gx_nfa_aq_head[4+GX_QID_W+GX_OFF_W+:4];
-        if (gx_nfa_aq_kind == GX_AE_DOC_END) begin
-          gx_nfa_drop_q <= 1'b0;
-          gx_nfa_out_doc_q <= gx_nfa_out_doc_q + 1'b1;
-        end
+        if (gx_nfa_aq_kind == GX_AE_DOC_END) gx_nfa_drop_q <= 1'b0;
       end
     end
   end

@@ -1,17 +1,18 @@
-// Checker of the NFA step engine
+// Checker and step timer of the NFA step engine
 module gx_nfa_chk #(
     parameter STATE_W = 14,
     parameter QID_W = 12,
-    parameter SPW = 4,
-    parameter BQ_DEPTH = 8,
-    parameter AQ_DEPTH = 32,
-    parameter AQ_IW = 5,
-    parameter OC_DEPTH = 4
+    parameter SPW = 8,
+    parameter LANES = 8,
+    parameter DBANKS = 8,
+    parameter NSTEP = 4,
+    parameter USED_W = 14
 ) (
     input wire clk,
     input wire rst_n,
     input wire gx_prd_te_valid,
     input wire gx_nfa_te_ready,
+    input wire [2:0] gx_prd_te_kind,
     input wire gx_nfa_ae_valid,
     input wire gx_res_ae_ready,
     input wire [1:0] gx_nfa_ae_kind,
@@ -22,6 +23,7 @@ module gx_nfa_chk #(
     input wire gx_nfa_tbl_ack,
     input wire [511:0] gx_nfa_tbl_rdata,
     input wire gx_nfa_table_fault,
+    input wire gx_nfa_credit_ret,
     input wire gx_nfa_op_valid,
     input wire gx_stk_op_ready,
     input wire gx_nfa_op_begin,
@@ -31,45 +33,70 @@ module gx_nfa_chk #(
     input wire [SPW-1:0] gx_nfa_op_mask,
     input wire [SPW-1:0] gx_nfa_op_marks,
     input wire [SPW*STATE_W-1:0] gx_nfa_op_states,
+    input wire gx_stk_cm_valid,
     input wire gx_stk_pw_valid,
     input wire gx_nfa_pw_ready,
     input wire gx_nfa_rd_req,
+    input wire gx_nfa_fr_newest_q,
+    input wire gx_nfa_launch,
+    input wire [1:0] gx_nfa_launch_step,
     input wire gx_nfa_is_active_q,
     input wire gx_nfa_is_stk_q,
+    input wire gx_nfa_is_take,
+    input wire gx_nfa_is_finish,
+    input wire [SPW-1:0] gx_nfa_is_mask_q,
+    input wire [1:0] gx_nfa_is_step_q,
+    input wire [NSTEP-1:0] gx_nfa_pb_busy_q,
+    input wire [3:0] gx_nfa_commits_owed_q,
+    input wire [3:0] gx_nfa_ends_owed_q,
+    input wire [2:0] gx_nfa_ev_kind,
     input wire [1:0] gx_nfa_tq_count_q,
     input wire gx_nfa_tq_push,
     input wire gx_nfa_tq_pop,
     input wire [3:0] gx_nfa_bq_count_q,
-    input wire gx_nfa_bq_push_fr,
+    input wire gx_nfa_bq_push,
     input wire gx_nfa_bq_pop,
-    input wire [AQ_IW:0] gx_nfa_aq_count_q,
-    input wire [2:0] gx_nfa_oc_count_q,
-    input wire [2:0] gx_nfa_rs_count_q,
+    input wire [AQ_IW:0] gx_nfa_aq_count,
+    input wire [3:0] gx_nfa_oc_count_q,
+    input wire [3:0] gx_nfa_rs_count_q,
     input wire gx_nfa_step_close,
+    input wire [1:0] gx_nfa_take_step,
     input wire gx_nfa_resolve,
-    input wire gx_nfa_obs_first_q,
-    input wire gx_nfa_obs_done_q,
-    input wire [2:0] gx_nfa_obs_wr_q,
-    input wire [2:0] gx_nfa_obs_rd_q,
+    input wire gx_nfa_oc_commit,
+    input wire [USED_W-1:0] gx_nfa_set_size,
     input wire gx_nfa_idle
 );
 
   localparam [1:0] AE_ACCEPT = 2'd1;
+  localparam [1:0] AE_DOC_END = 2'd2;
+  localparam [1:0] AE_EXC = 2'd3;
+  localparam [2:0] TE_START = 3'd2;
+  localparam [2:0] TE_DOC_END = 3'd4;
+  localparam BQ_DEPTH = 8;
+  localparam OC_DEPTH = 8;
+  localparam AQ_IW = (SPW >= 8) ? 6 : 5;
+  localparam AQ_DEPTH = 1 << AQ_IW;
+  localparam IQ_DEPTH = 8;
+  localparam OF_DEPTH = 4;
+  localparam PQ_DEPTH = 8;
+  localparam BOUND = 16;
 
   wire op_fire = gx_nfa_op_valid && gx_stk_op_ready;
+  integer i;
+  integer b;
 
   // Marked slots of one operation, per dedup bank
-  reg [2:0] marked_even;
-  reg [2:0] marked_odd;
-  integer i;
+  reg [SPW:0] marked_in_bank[0:DBANKS-1];
+  reg one_per_bank;
   always @* begin
-    marked_even = 3'd0;
-    marked_odd  = 3'd0;
-    for (i = 0; i < SPW; i = i + 1) begin
-      if (gx_nfa_op_mask[i] && gx_nfa_op_marks[i]) begin
-        if (gx_nfa_op_states[i*STATE_W]) marked_odd = marked_odd + 3'd1;
-        else marked_even = marked_even + 3'd1;
-      end
+    one_per_bank = 1'b1;
+    for (b = 0; b < DBANKS; b = b + 1) begin
+      marked_in_bank[b] = '0;
+      for (i = 0; i < SPW; i = i + 1)
+      if (gx_nfa_op_mask[i] && gx_nfa_op_marks[i] &&
+          (gx_nfa_op_states[i*STATE_W+:STATE_W] % DBANKS) == b)
+        marked_in_bank[b] = marked_in_bank[b] + 1'b1;
+      if (marked_in_bank[b] > 1) one_per_bank = 1'b0;
     end
   end
 
@@ -93,6 +120,35 @@ module gx_nfa_chk #(
   ae_kind_legal :
   assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_ae_valid |-> gx_nfa_ae_kind != 2'd0);
 
+  // Each accepting state once per document, nothing after the document's exception
+  reg [(1<<QID_W)-1:0] sent_q;
+  reg exc_sent_q;
+  wire ae_fire = gx_nfa_ae_valid && gx_res_ae_ready;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= '0;
+      exc_sent_q <= 1'b0;
+    end else if (ae_fire) begin
+      if (gx_nfa_ae_kind == AE_DOC_END) begin
+        sent_q <= '0;
+        exc_sent_q <= 1'b0;
+      end else if (gx_nfa_ae_kind == AE_ACCEPT) begin
+        sent_q[gx_nfa_ae_state] <= 1'b1;
+      end else if (gx_nfa_ae_kind == AE_EXC) begin
+        exc_sent_q <= 1'b1;
+      end
+    end
+  end
+  ae_accept_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ae_fire && gx_nfa_ae_kind == AE_ACCEPT |-> !sent_q[gx_nfa_ae_state]);
+  ae_exc_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ae_fire && gx_nfa_ae_kind == AE_EXC |-> !exc_sent_q);
+  ae_nothing_after_exc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ae_fire && exc_sent_q |-> gx_nfa_ae_kind == AE_DOC_END);
+
   // Stack operation handshake
   op_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -104,13 +160,18 @@ module gx_nfa_chk #(
   ) && $stable(
       gx_nfa_op_commit
   ) && $stable(
+      gx_nfa_op_pop
+  ) && $stable(
+      gx_nfa_op_reset
+  ) && $stable(
       gx_nfa_op_mask
+  ) && $stable(
+      gx_nfa_op_marks
   ) && $stable(
       gx_nfa_op_states
   ));
   op_one_marked_per_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    gx_nfa_op_valid |-> marked_even <= 3'd1 && marked_odd <= 3'd1);
+  assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_op_valid |-> one_per_bank);
   op_pop_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
     gx_nfa_op_valid && (gx_nfa_op_pop || gx_nfa_op_reset) |->
@@ -123,6 +184,24 @@ module gx_nfa_chk #(
   rd_req_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_rd_req |=> !gx_nfa_rd_req);
 
+  // A first child reads its parent only after the parent's commit has left
+  rd_live_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gx_nfa_launch && gx_nfa_fr_newest_q |-> gx_nfa_commits_owed_q == 4'd0);
+
+  // Steps launch into free predicate banks and issue one at a time
+  launch_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gx_nfa_launch |-> !gx_nfa_pb_busy_q[gx_nfa_launch_step]);
+  launch_issue_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_launch |-> !gx_nfa_is_active_q);
+  close_bank_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gx_nfa_step_close |-> gx_nfa_pb_busy_q[gx_nfa_take_step]);
+  owed_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gx_nfa_commits_owed_q <= NSTEP + 1 && gx_nfa_ends_owed_q <= BQ_DEPTH + 1);
+
   // Queues
   tq_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_tq_count_q <= 2'd2);
@@ -134,11 +213,11 @@ module gx_nfa_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_bq_count_q <= BQ_DEPTH);
   bq_push_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    gx_nfa_bq_push_fr |-> gx_nfa_bq_count_q != BQ_DEPTH);
+    gx_nfa_bq_push |-> gx_nfa_bq_count_q != BQ_DEPTH);
   bq_pop_filled :
   assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_bq_pop |-> gx_nfa_bq_count_q != 4'd0);
   aq_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_aq_count_q <= AQ_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_aq_count <= AQ_DEPTH);
   oc_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_oc_count_q <= OC_DEPTH);
   oc_push_room :
@@ -147,7 +226,45 @@ module gx_nfa_chk #(
   rs_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_rs_count_q <= OC_DEPTH);
   resolve_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_resolve |-> gx_nfa_oc_count_q != 3'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_resolve |-> gx_nfa_oc_count_q != 4'd0);
+
+  // Lane queues, read through the lanes' own registers
+  genvar gl;
+  genvar gs;
+  generate
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane_chk
+      iq_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        g_lane[gl].u_lane.gx_nfa_iq_count_q <= IQ_DEPTH);
+      iq_push_ready :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        gx_nfa_is_take |-> g_lane[gl].u_lane.gx_nfa_iq_ready);
+      pq_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        g_lane[gl].u_lane.gx_nfa_pq_count_q <= PQ_DEPTH);
+      for (gs = 0; gs < NSTEP; gs = gs + 1) begin : g_step_chk
+        of_no_overflow :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          g_lane[gl].u_lane.gx_nfa_of_count_q[gs] <= OF_DEPTH);
+        pend_no_wrap :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          g_lane[gl].u_lane.gx_nfa_pend_q[gs] <= 6'd40);
+      end
+    end
+  endgenerate
+
+  // Credits: never more returned than start tags taken, and all of them back when idle
+  integer credit_owed;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) credit_owed <= 0;
+    else
+      credit_owed <= credit_owed + (gx_nfa_tq_push && gx_prd_te_kind == TE_START) -
+          gx_nfa_credit_ret;
+  end
+  credit_not_over :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_owed >= 0);
+  credit_back_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_idle |-> credit_owed == 0);
 
   // Pulses
   table_ack_pulse :
@@ -156,21 +273,151 @@ module gx_nfa_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !gx_nfa_tbl_ack |-> gx_nfa_tbl_rdata == 512'd0);
   table_fault_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_table_fault |=> !gx_nfa_table_fault);
-  step_first_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_obs_first_q |=> !gx_nfa_obs_first_q);
-  step_stamped :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    gx_nfa_resolve |-> gx_nfa_obs_wr_q != gx_nfa_obs_rd_q);
 
   // Idle
   idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    gx_nfa_idle |-> !gx_nfa_ae_valid && !gx_nfa_op_valid && gx_nfa_aq_count_q == '0);
+    gx_nfa_idle |-> !gx_nfa_ae_valid && !gx_nfa_op_valid && gx_nfa_aq_count == '0 &&
+      gx_nfa_pb_busy_q == '0 && !gx_nfa_is_active_q && gx_nfa_bq_count_q == '0);
   idle_after_event :
   assert property (@(posedge clk) disable iff (!rst_n) gx_prd_te_valid |=> !gx_nfa_idle);
   idle_accepts :
   assert property (@(posedge clk) disable iff (!rst_n)
     gx_nfa_ae_valid && gx_nfa_ae_kind == AE_ACCEPT |-> !gx_nfa_idle);
+
+  // Step timer. A step starts when its first parent state enters a lane's header read, or
+  // when its issue finishes for an empty parent set, and ends when it resolves: its last
+  // target has been collected and the stack has answered its commit. A state that waits in
+  // a lane queue behind an earlier step has not been issued yet. Steps close and resolve in
+  // launch order.
+  longint cycle;
+  reg [NSTEP-1:0] started_q;
+  longint start_q[0:NSTEP-1];
+  longint finish_q[0:NSTEP-1];
+  int unsigned count_q[0:NSTEP-1];
+  int unsigned probes_q[0:NSTEP-1];
+  int unsigned doc_q[0:NSTEP-1];
+  longint start_fifo[$];
+  int unsigned count_fifo[$];
+  int unsigned doc_fifo[$];
+  int unsigned probe_fifo[$];
+  int unsigned front_doc;
+
+  // Results of the last resolved step, read by testbenches
+  reg step_done_q;
+  int unsigned step_doc_q;
+  int unsigned step_cycles_q;
+  int unsigned step_states_q;
+  int unsigned step_probes_q;
+  int unsigned step_set_q;
+  int unsigned steps_done_q;
+  int unsigned steps_late_q;
+  int worst_slack_q;
+
+  wire [LANES-1:0] lane_probe;
+  wire [1:0] lane_probe_step[0:LANES-1];
+  wire [LANES-1:0] lane_fire;
+  wire [1:0] lane_fire_step[0:LANES-1];
+  generate
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_probe
+      assign lane_probe[gl] = g_lane[gl].u_lane.gx_nfa_probe;
+      assign lane_probe_step[gl] = g_lane[gl].u_lane.gx_nfa_probe_step;
+      assign lane_fire[gl] = g_lane[gl].u_lane.gx_nfa_in_fire;
+      assign lane_fire_step[gl] = g_lane[gl].u_lane.gx_nfa_in_step;
+    end
+  endgenerate
+
+  int unsigned probe_add[0:NSTEP-1];
+  reg [NSTEP-1:0] fire_any;
+  always @* begin
+    fire_any = '0;
+    for (int s = 0; s < NSTEP; s++) probe_add[s] = 0;
+    for (int l = 0; l < LANES; l++) begin
+      if (lane_probe[l]) probe_add[lane_probe_step[l]]++;
+      if (lane_fire[l]) fire_any[lane_fire_step[l]] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      started_q <= '0;
+      front_doc <= 0;
+      step_done_q <= 1'b0;
+      step_doc_q <= 0;
+      step_cycles_q <= 0;
+      step_states_q <= 0;
+      step_probes_q <= 0;
+      step_set_q <= 0;
+      steps_done_q <= 0;
+      steps_late_q <= 0;
+      worst_slack_q <= 1 << 30;
+      for (int s = 0; s < NSTEP; s++) begin
+        probes_q[s] <= 0;
+        count_q[s] <= 0;
+      end
+      start_fifo.delete();
+      count_fifo.delete();
+      doc_fifo.delete();
+      probe_fifo.delete();
+    end else begin
+      longint started;
+      int unsigned parents;
+      int unsigned probes;
+      int unsigned took;
+      int slack;
+      int unsigned id;
+      cycle <= cycle + 1;
+      step_done_q <= 1'b0;
+      for (int s = 0; s < NSTEP; s++) begin
+        probes_q[s] <= probes_q[s] + probe_add[s];
+        if (fire_any[s] && !started_q[s]) begin
+          started_q[s] <= 1'b1;
+          start_q[s] <= cycle;
+        end
+      end
+      if (gx_nfa_tq_pop && gx_nfa_ev_kind == TE_DOC_END) front_doc <= front_doc + 1;
+      if (gx_nfa_launch) begin
+        id = gx_nfa_launch_step;
+        started_q[id] <= 1'b0;
+        count_q[id] <= 0;
+        probes_q[id] <= 0;
+        doc_q[id] <= front_doc;
+      end
+      if (gx_nfa_is_take) begin
+        id = gx_nfa_is_step_q;
+        count_q[id] <= count_q[id] + $countones(gx_nfa_is_mask_q);
+        if (gx_nfa_is_finish) finish_q[id] <= cycle;
+      end
+      if (gx_nfa_step_close) begin
+        id = gx_nfa_take_step;
+        start_fifo.push_back(started_q[id] ? start_q[id] : finish_q[id]);
+        count_fifo.push_back(count_q[id]);
+        doc_fifo.push_back(doc_q[id]);
+        probe_fifo.push_back(probes_q[id] + probe_add[id]);
+      end
+      if (gx_nfa_resolve) begin
+        if (count_fifo.size() == 0) begin
+          $error("gx_nfa_chk: a step resolved that never closed");
+        end else begin
+          started = start_fifo.pop_front();
+          parents = count_fifo.pop_front();
+          probes = probe_fifo.pop_front();
+          took = int'(cycle - started);
+          slack = int'(parents) + BOUND - int'(took);
+          step_done_q <= 1'b1;
+          step_doc_q <= doc_fifo.pop_front();
+          step_cycles_q <= took;
+          step_states_q <= parents;
+          step_probes_q <= probes;
+          step_set_q <= gx_nfa_oc_commit ? gx_nfa_set_size : 0;
+          steps_done_q <= steps_done_q + 1;
+          if (slack < 0) steps_late_q <= steps_late_q + 1;
+          if (slack < worst_slack_q) worst_slack_q <= slack;
+        end
+      end
+    end
+  end
 
 endmodule
 
@@ -178,15 +425,16 @@ bind gx_nfa gx_nfa_chk #(
     .STATE_W(GX_STATE_W),
     .QID_W(GX_QID_W),
     .SPW(SPW),
-    .BQ_DEPTH(BQ_DEPTH),
-    .AQ_DEPTH(AQ_DEPTH),
-    .AQ_IW(AQ_IW),
-    .OC_DEPTH(OC_DEPTH)
+    .LANES(GX_LANES),
+    .DBANKS(GX_DBANKS),
+    .NSTEP(NSTEP),
+    .USED_W(USED_W)
 ) u_gx_nfa_chk (
     .clk(clk),
     .rst_n(rst_n),
     .gx_prd_te_valid(gx_prd_te_valid),
     .gx_nfa_te_ready(gx_nfa_te_ready),
+    .gx_prd_te_kind(gx_prd_te_kind),
     .gx_nfa_ae_valid(gx_nfa_ae_valid),
     .gx_res_ae_ready(gx_res_ae_ready),
     .gx_nfa_ae_kind(gx_nfa_ae_kind),
@@ -197,6 +445,7 @@ bind gx_nfa gx_nfa_chk #(
     .gx_nfa_tbl_ack(gx_nfa_tbl_ack),
     .gx_nfa_tbl_rdata(gx_nfa_tbl_rdata),
     .gx_nfa_table_fault(gx_nfa_table_fault),
+    .gx_nfa_credit_ret(gx_nfa_credit_ret),
     .gx_nfa_op_valid(gx_nfa_op_valid),
     .gx_stk_op_ready(gx_stk_op_ready),
     .gx_nfa_op_begin(gx_nfa_op_begin),
@@ -206,25 +455,36 @@ bind gx_nfa gx_nfa_chk #(
     .gx_nfa_op_mask(gx_nfa_op_mask),
     .gx_nfa_op_marks(gx_nfa_op_marks),
     .gx_nfa_op_states(gx_nfa_op_states),
+    .gx_stk_cm_valid(gx_stk_cm_valid),
     .gx_stk_pw_valid(gx_stk_pw_valid),
     .gx_nfa_pw_ready(gx_nfa_pw_ready),
     .gx_nfa_rd_req(gx_nfa_rd_req),
+    .gx_nfa_fr_newest_q(gx_nfa_fr_newest_q),
+    .gx_nfa_launch(gx_nfa_launch),
+    .gx_nfa_launch_step(gx_nfa_fr_s),
     .gx_nfa_is_active_q(gx_nfa_is_active_q),
     .gx_nfa_is_stk_q(gx_nfa_is_stk_q),
+    .gx_nfa_is_take(gx_nfa_is_take),
+    .gx_nfa_is_finish(gx_nfa_is_finish),
+    .gx_nfa_is_mask_q(gx_nfa_is_mask_q),
+    .gx_nfa_is_step_q(gx_nfa_is_step_q),
+    .gx_nfa_pb_busy_q(gx_nfa_pb_busy_q),
+    .gx_nfa_commits_owed_q(gx_nfa_commits_owed_q),
+    .gx_nfa_ends_owed_q(gx_nfa_ends_owed_q),
+    .gx_nfa_ev_kind(gx_nfa_ev_kind),
     .gx_nfa_tq_count_q(gx_nfa_tq_count_q),
     .gx_nfa_tq_push(gx_nfa_tq_push),
     .gx_nfa_tq_pop(gx_nfa_tq_pop),
-    .gx_nfa_bq_count_q(gx_nfa_bq_count_q),
-    .gx_nfa_bq_push_fr(gx_nfa_bq_push_fr),
-    .gx_nfa_bq_pop(gx_nfa_bq_pop),
-    .gx_nfa_aq_count_q(gx_nfa_aq_count_q),
-    .gx_nfa_oc_count_q(gx_nfa_oc_count_q),
-    .gx_nfa_rs_count_q(gx_nfa_rs_count_q),
+    .gx_nfa_bq_count_q(u_col.gx_nfa_bq_count_q),
+    .gx_nfa_bq_push(gx_nfa_bq_push),
+    .gx_nfa_bq_pop(u_col.gx_nfa_bq_pop),
+    .gx_nfa_aq_count(u_col.gx_nfa_aq_count),
+    .gx_nfa_oc_count_q(u_col.gx_nfa_oc_count_q),
+    .gx_nfa_rs_count_q(u_col.gx_nfa_rs_count_q),
     .gx_nfa_step_close(gx_nfa_step_close),
-    .gx_nfa_resolve(gx_nfa_resolve),
-    .gx_nfa_obs_first_q(gx_nfa_obs_first_q),
-    .gx_nfa_obs_done_q(gx_nfa_obs_done_q),
-    .gx_nfa_obs_wr_q(gx_nfa_obs_wr_q),
-    .gx_nfa_obs_rd_q(gx_nfa_obs_rd_q),
+    .gx_nfa_take_step(gx_nfa_take_step),
+    .gx_nfa_resolve(u_col.gx_nfa_resolve),
+    .gx_nfa_oc_commit(u_col.gx_nfa_oc_commit),
+    .gx_nfa_set_size(u_col.gx_nfa_rs_head[USED_W-1:0]),
     .gx_nfa_idle(gx_nfa_idle)
 );

@@ -62,11 +62,11 @@ module tb;
       .s_axil_rready(axil.rready)
   );
 
-  // Connect the progress hook to the step engine's observation registers
+  // Connect the progress hook to the step timer of the step engine's checker
   assign progress.connected   = 1'b1;
-  assign progress.step_done   = dut.u_gx_nfa.gx_nfa_obs_done_q;
-  assign progress.step_cycles = 32'(dut.u_gx_nfa.gx_nfa_obs_cycles_q);
-  assign progress.step_states = 32'(dut.u_gx_nfa.gx_nfa_obs_count_q);
+  assign progress.step_done   = dut.u_gx_nfa.u_gx_nfa_chk.step_done_q;
+  assign progress.step_cycles = 32'(dut.u_gx_nfa.u_gx_nfa_chk.step_cycles_q);
+  assign progress.step_states = 32'(dut.u_gx_nfa.u_gx_nfa_chk.step_states_q);
 
   gx_env env;
   gx_tests tests;

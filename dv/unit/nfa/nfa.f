@@ -5,6 +5,7 @@ rtl/ram/gx_ram_1r1w.v
 -f rtl/ram/models.f
 rtl/gx_nfa_lane.v
 rtl/gx_nfa_out.v
+rtl/gx_nfa_col.v
 rtl/gx_nfa.v
 rtl/gx_stk.v
 dv/checkers/gx_nfa_chk.sv

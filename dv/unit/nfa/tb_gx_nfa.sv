@@ -9,7 +9,7 @@ module tb_gx_nfa;
 `else
   localparam int GEN_W = 4;
 `endif
-  localparam int SPW = 2 * GX_LANES;
+  localparam int SPW = GX_SPW;
   localparam int USED_W = GX_ACT_W + 1;
   localparam int BOUND = 16;
 
@@ -233,9 +233,9 @@ module tb_gx_nfa;
 
   // Image held by the testbench
   logic [GX_HDR_W-1:0] hdr_img[int];
-  logic [GX_TBUCKET_W-1:0] bkt_img[2][int];
+  logic [GX_TBUCKET_W-1:0] bkt_img[GX_NBANKS][int];
   bit hdr_dirty[int];
-  bit bkt_dirty[2][int];
+  bit bkt_dirty[GX_NBANKS][int];
 
   function automatic int tgt(input int state, input bit mark);
     return (state << 2) | (int'(mark) << 1) | 1;
@@ -262,7 +262,7 @@ module tb_gx_nfa;
   // Place a transition in the first free entry of its chain
   function automatic void add_trans(input int state, input int sym, input int pkey, input int ta,
                                     input int tb);
-    int bank = state & 1;
+    int bank = state % GX_NBANKS;
     int index = bucket_of(state, sym);
     logic [GX_TENT_W-1:0] ent = '0;
     logic [GX_TBUCKET_W-1:0] bkt;
@@ -296,7 +296,7 @@ module tb_gx_nfa;
       bkt = '0;
       for (int k = 0; k < 4; k++) begin
         bkt[k*GX_TENT_W+GX_TE_VALID] = 1'b1;
-        bkt[k*GX_TENT_W+GX_TE_STATE+:GX_STATE_W] = GX_STATES - 2 + bank;
+        bkt[k*GX_TENT_W+GX_TE_STATE+:GX_STATE_W] = GX_STATES - GX_NBANKS + bank;
         bkt[k*GX_TENT_W+GX_TE_SYM+:GX_SYM_W] = k;
         bkt[k*GX_TENT_W+GX_TE_PKEY+:GX_PKEY_W] = GX_PKEY_NONE;
       end
@@ -332,27 +332,26 @@ module tb_gx_nfa;
 
   // Write the image, zeroing what the last one left
   task automatic load_image();
-    foreach (hdr_dirty[s]) if (!hdr_img.exists(s)) tbl_write(GX_TBL_NFA_HDR0 + (s & 1), s >> 1, '0);
-    for (int b = 0; b < 2; b++)
-      foreach (bkt_dirty[b][i]) if (!bkt_img[b].exists(i)) tbl_write(GX_TBL_NFA_TRANS0 + b, i, '0);
+    foreach (hdr_dirty[s]) if (!hdr_img.exists(s)) tbl_write(GX_TBL_NFA_HDR, s, '0);
+    for (int b = 0; b < GX_NBANKS; b++)
+      foreach (bkt_dirty[b][i])
+        if (!bkt_img[b].exists(i)) tbl_write(GX_TBL_NFA_TRANS, b * GX_TBKT + i, '0);
     hdr_dirty.delete();
-    bkt_dirty[0].delete();
-    bkt_dirty[1].delete();
+    for (int b = 0; b < GX_NBANKS; b++) bkt_dirty[b].delete();
     foreach (hdr_img[s]) begin
-      tbl_write(GX_TBL_NFA_HDR0 + (s & 1), s >> 1, GX_TBL_DATA_W'(hdr_img[s]));
+      tbl_write(GX_TBL_NFA_HDR, s, GX_TBL_DATA_W'(hdr_img[s]));
       hdr_dirty[s] = 1'b1;
     end
-    for (int b = 0; b < 2; b++)
+    for (int b = 0; b < GX_NBANKS; b++)
       foreach (bkt_img[b][i]) begin
-        tbl_write(GX_TBL_NFA_TRANS0 + b, i, GX_TBL_DATA_W'(bkt_img[b][i]));
+        tbl_write(GX_TBL_NFA_TRANS, b * GX_TBKT + i, GX_TBL_DATA_W'(bkt_img[b][i]));
         bkt_dirty[b][i] = 1'b1;
       end
   endtask
 
   task automatic new_image(input int start, input int accept_count);
     hdr_img.delete();
-    bkt_img[0].delete();
-    bkt_img[1].delete();
+    for (int b = 0; b < GX_NBANKS; b++) bkt_img[b].delete();
     gx_csr_start_state  = start;
     gx_csr_accept_count = accept_count;
   endtask
@@ -369,7 +368,7 @@ module tb_gx_nfa;
 
   function automatic void model_probe(input int state, input int sym, input int preds[$],
                                       ref int raw[$], ref bit fault);
-    int bank = state & 1;
+    int bank = state % GX_NBANKS;
     int index = bucket_of(state, sym);
     logic [GX_TBUCKET_W-1:0] bkt;
     for (int hop = 0; hop < GX_CHAIN_LIMIT; hop++) begin
@@ -570,9 +569,11 @@ module tb_gx_nfa;
   int credits = 0;
   int table_faults = 0;
   int stall_cycles = 0;
-  int first_times[$];
-  int first_stalls[$];
-  int first_hops[$];
+  localparam int RING = 1 << 16;
+  int stall_ring[RING];
+  int hop_ring[RING];
+  int hold_ring[RING];
+  int hold_total = 0;
   int hop_total = 0;
   int waived = 0;
   int cycle = 0;
@@ -583,7 +584,6 @@ module tb_gx_nfa;
   int span_first = 0;
   int span_last = 0;
   int first_cycle_seen = 0;
-  int step_doc = 0;
   int stk_pre_reset_depth[$];
   bit stk_reset_seen;
 
@@ -618,10 +618,9 @@ module tb_gx_nfa;
             gx_prd_te_sym,
             gx_prd_te_empty
         );
-      if (u_nfa.gx_nfa_obs_first_q) $display("%0d first", cycle);
-      if (u_nfa.gx_nfa_obs_done_q)
+      if (u_nfa.u_gx_nfa_chk.step_done_q)
         $display(
-            "%0d done parent %0d set %0d", cycle, u_nfa.gx_nfa_obs_count_q, u_nfa.gx_nfa_obs_set_q
+            "%0d done parent %0d set %0d", cycle, u_nfa.u_gx_nfa_chk.step_states_q, u_nfa.u_gx_nfa_chk.step_set_q
         );
       if (gx_nfa_op_valid && gx_stk_op_ready)
         $display(
@@ -644,48 +643,48 @@ module tb_gx_nfa;
     if ((gx_nfa_ae_valid && !gx_res_ae_ready) || (gx_nfa_op_valid && !gx_stk_op_ready))
       stall_cycles <= stall_cycles + 1;
     hop_total <= hop_total + $countones(chain_reads);
-    if (rst_n && u_nfa.gx_nfa_obs_first_q) begin
-      if (first_times.size() == 0 && got_steps.size() == 0) first_cycle_seen = cycle;
-      first_times.push_back(cycle);
-      first_stalls.push_back(stall_cycles);
-      first_hops.push_back(hop_total);
-    end
-    if (rst_n && u_nfa.gx_nfa_obs_done_q) begin
+    if (gx_nfa_op_valid && !gx_stk_op_ready && gx_nfa_op_begin) hold_total <= hold_total + 1;
+    stall_ring[cycle%RING] <= stall_cycles;
+    hop_ring[cycle%RING] <= hop_total;
+    hold_ring[cycle%RING] <= hold_total;
+    if (rst_n && u_nfa.u_gx_nfa_chk.step_done_q) begin
       int took;
       int allowed;
+      int hops;
+      int from;
       step_t st;
-      if (first_times.size() == 0) begin
-        fail("step finished without a first issue");
-      end else begin
-        int hops;
-        took = cycle - first_times.pop_front();
-        allowed = u_nfa.gx_nfa_obs_count_q + BOUND + (stall_cycles - first_stalls.pop_front());
-        hops = hop_total - first_hops.pop_front();
-        // Chain walks are outside the bound, so a step in flight during one is not checked
-        if (hops != 0) begin
-          waived++;
-          allowed = took;
-        end
-        if (allowed - took < worst_slack) worst_slack = allowed - took;
-        if (took > allowed) begin
-          bound_fails++;
-          fail($sformatf(
-               "step took %0d cycles, bound %0d (parent %0d) at cycle %0d",
-               took,
-               allowed,
-               u_nfa.gx_nfa_obs_count_q,
-               cycle
-               ));
-        end
+      // The step ran from its start to the cycle before this one
+      took = u_nfa.u_gx_nfa_chk.step_cycles_q;
+      from = cycle - 1 - took;
+      if (got_steps.size() == 0) first_cycle_seen = from;
+      allowed = u_nfa.u_gx_nfa_chk.step_states_q + BOUND + (stall_cycles - stall_ring[from%RING]);
+      hops = hop_total - hop_ring[from%RING];
+      // Chain walks are outside the bound, so a step in flight during one is not checked.
+      // Nor is one in flight while the stack holds a generation back for its sweep, because
+      // the narrow generation of this test wraps far more often than the full one does.
+      if (hops != 0 || hold_total != hold_ring[from%RING]) begin
+        waived++;
+        allowed = took;
+      end else if (allowed - took < worst_slack) begin
+        worst_slack = allowed - took;
       end
-      st.parent = u_nfa.gx_nfa_obs_count_q;
-      st.set_size = u_nfa.gx_nfa_obs_set_q;
-      st.probes = u_nfa.gx_nfa_obs_probes_q;
+      if (took > allowed) begin
+        bound_fails++;
+        fail($sformatf(
+             "step took %0d cycles, bound %0d (parent %0d) at cycle %0d",
+             took,
+             allowed,
+             u_nfa.u_gx_nfa_chk.step_states_q,
+             cycle
+             ));
+      end
+      st.parent = u_nfa.u_gx_nfa_chk.step_states_q;
+      st.set_size = u_nfa.u_gx_nfa_chk.step_set_q;
+      st.probes = u_nfa.u_gx_nfa_chk.step_probes_q;
       st.check_set = 1'b1;
       if (got_steps.size() == 0) span_first = first_cycle_seen;
       span_last = cycle;
-      step_doc = step_doc + ((u_nfa.gx_nfa_obs_doc_q - step_doc) & 15);
-      st.doc = step_doc;
+      st.doc = u_nfa.u_gx_nfa_chk.step_doc_q;
       got_steps.push_back(st);
     end
     if (gx_nfa_ae_valid && gx_res_ae_ready && gx_nfa_ae_kind == GX_AE_DOC_END)
@@ -920,7 +919,8 @@ module tb_gx_nfa;
     doc_lat_min = 1 << 30;
     doc_lat_max = 0;
     if (waived != 0)
-      $display("  bound not checked for %0d steps in flight during a chain walk", waived);
+      $display("  bound not checked for %0d steps in flight during a chain walk or generation hold",
+               waived);
     waived = 0;
     if (case_errors == 0) begin
       passed++;
@@ -1090,16 +1090,16 @@ module tb_gx_nfa;
     h = bucket_of(S0, SYM_A);
     add_trans(S0, SYM_A, GX_PKEY_NONE, tgt(0, 0), 0);
     add_trans(S0, SYM_A, 3, tgt(1, 0), 0);
-    bkt_img[S0&1][h][GX_TBUCKET_W-1] = 1'b1;
-    fill_chain(S0 & 1, (h + 1) % GX_TBKT, 3, 1);
+    bkt_img[S0%GX_NBANKS][h][GX_TBUCKET_W-1] = 1'b1;
+    fill_chain(S0 % GX_NBANKS, (h + 1) % GX_TBKT, 3, 1);
     add_trans(S0, SYM_A, 4, tgt(2, 0), tgt(60, 0));
     set_hdr(60, 1, 0, 0, 0, 0, 0);
     h = bucket_of(60, SYM_B);
-    fill_chain(0, h, GX_CHAIN_LIMIT - 1, 1);
+    fill_chain(60 % GX_NBANKS, h, GX_CHAIN_LIMIT - 1, 1);
     add_trans(60, SYM_B, GX_PKEY_NONE, tgt(3, 0), 0);
     h = bucket_of(60, SYM_C);
-    if (!bkt_img[0].exists(h)) begin
-      fill_chain(0, h, GX_CHAIN_LIMIT + 8, 1);
+    if (!bkt_img[60%GX_NBANKS].exists(h)) begin
+      fill_chain(60 % GX_NBANKS, h, GX_CHAIN_LIMIT + 8, 1);
     end
     ev_start(SYM_A, 1, '{3});
     ev_doc_end();
@@ -1126,7 +1126,7 @@ module tb_gx_nfa;
   task automatic case_looped_bank();
     new_image(S0, 8);
     set_hdr(S0, 1, 0, 0, 0, 0, 0);
-    fill_chain(S0 & 1, 0, GX_TBKT, 1);
+    fill_chain(S0 % GX_NBANKS, 0, GX_TBKT, 1);
     ev_start(SYM_A, 0);
     ev_start(SYM_B, 1);
     ev_end();
@@ -1189,7 +1189,11 @@ module tb_gx_nfa;
               1000 + j + 1, 1) : 0);
     for (int pass = 0; pass < 2; pass++) begin
       ev_start(pass == 0 ? SYM_A : SYM_B, 0);
-      repeat (levels - 1) ev_start(SYM_C, 0);
+      repeat (levels - 2) ev_start(SYM_C, 0);
+      // Siblings in flight around the step that reaches the limit
+      repeat (3) ev_start(SYM_D, 1);
+      ev_start(SYM_C, 0);
+      repeat (3) ev_start(SYM_D, 1);
       ev_start(SYM_C, 1);
       repeat (levels) ev_end();
       ev_doc_end();
@@ -1238,10 +1242,88 @@ module tb_gx_nfa;
     ev_doc_end();
   endtask
 
+  // A tree whose last level has 81 states (three children a state, four levels) in the large
+  // build and 64 (two children, six levels) in the small one, whose steps take one state and
+  // collect two targets a cycle. With one_lane set every state of the last level falls in
+  // lane 0, otherwise the states are numbered in turn and spread evenly over the lanes.
+  localparam int TREE_BRANCH = GX_SPW >= 8 ? 3 : 2;
+  localparam int TREE_LEVELS = GX_SPW >= 8 ? 4 : 6;
+  int tree_last[$];
+  task automatic build_tree(input bit one_lane);
+    int level[$];
+    int next_id = 100;
+    int last_id = 400;
+    new_image(S0, 4);
+    level.push_back(S0);
+    for (int depth = 0; depth < TREE_LEVELS; depth++) begin
+      int children[$];
+      foreach (level[n]) begin
+        int c[3] = '{0, 0, 0};
+        for (int k = 0; k < TREE_BRANCH; k++) begin
+          if (depth == TREE_LEVELS - 1) begin
+            c[k] = last_id;
+            last_id += one_lane ? GX_LANES : 1;
+          end else begin
+            c[k] = next_id;
+            next_id++;
+          end
+          children.push_back(c[k]);
+        end
+        set_hdr(level[n], 0, 0, 0, tgt(c[0], 0), tgt(c[1], 0), c[2] == 0 ? 0 : tgt(c[2], 0));
+      end
+      level = children;
+    end
+    tree_last = level;
+    // Each leaf reaches an accepting state on b and a state of its own on c
+    foreach (level[n]) begin
+      set_hdr(level[n], 1, 0, 0, 0, 0, 0);
+      add_trans(level[n], SYM_B, GX_PKEY_NONE, tgt(n % 4, 0), 0);
+      add_trans(level[n], SYM_C, GX_PKEY_NONE, tgt(1500 + n, 0), 0);
+    end
+  endtask
+
+  task automatic case_tree(input bit one_lane);
+    build_tree(one_lane);
+    for (int d = 0; d < 2; d++) begin
+      repeat (TREE_LEVELS) ev_start(SYM_A, 0);
+      repeat (16) ev_start(d == 0 ? SYM_B : SYM_C, 1);
+      ev_start(SYM_C, 0);
+      ev_start(SYM_A, 1);
+      ev_end();
+      repeat (TREE_LEVELS) ev_end();
+      ev_doc_end();
+    end
+  endtask
+
+  // A table fault in one lane among overlapping steps, and the documents after it
+  task automatic case_lane_fault();
+    int h;
+    int victim;
+    build_tree(0);
+    victim = tree_last[GX_LANES + 3];
+    h = bucket_of(victim, SYM_D);
+    set_hdr(victim, 1, 0, 0, 0, 0, 0);
+    fill_chain(victim % GX_NBANKS, h, GX_CHAIN_LIMIT + 2, 1);
+    repeat (TREE_LEVELS) ev_start(SYM_A, 0);
+    repeat (6) ev_start(SYM_C, 1);
+    ev_start(SYM_D, 1);
+    repeat (6) ev_start(SYM_B, 1);
+    ev_start(SYM_D, 0);
+    ev_end();
+    repeat (TREE_LEVELS) ev_end();
+    ev_doc_end();
+    repeat (TREE_LEVELS) ev_start(SYM_A, 0);
+    repeat (6) ev_start(SYM_B, 1);
+    repeat (TREE_LEVELS) ev_end();
+    ev_doc_end();
+  endtask
+
   task automatic table_readback();
     logic [GX_TBL_DATA_W-1:0] data;
     logic [GX_TBL_DATA_W-1:0] back;
     int waited = 0;
+    logic [GX_TBUCKET_W-1:0] low;
+    int other_sel[$] = '{7, 9, GX_TBL_ACCEPT_MAP};
     case_errors = 0;
     $display("case table readback");
     data = {
@@ -1262,23 +1344,35 @@ module tb_gx_nfa;
       $urandom,
       $urandom
     };
-    tbl_write(GX_TBL_NFA_HDR1, 5, data);
-    tbl_access(1'b0, GX_TBL_NFA_HDR1, 5, '0, back);
-    if (back != GX_TBL_DATA_W'(data[GX_HDR_W-1:0])) fail("header read-back");
-    tbl_write(GX_TBL_NFA_TRANS0, 7, data);
-    tbl_access(1'b0, GX_TBL_NFA_TRANS0, 7, '0, back);
-    if (back != GX_TBL_DATA_W'(data[GX_TBUCKET_W-1:0])) fail("transition read-back");
-    tbl_write(GX_TBL_NFA_HDR1, 5, '0);
-    tbl_write(GX_TBL_NFA_TRANS0, 7, '0);
-    @(posedge clk);
-    gx_csr_tbl_req <= 1'b1;
-    gx_csr_tbl_we  <= 1'b0;
-    gx_csr_tbl_sel <= GX_TBL_ACCEPT_MAP;
-    repeat (10) begin
-      @(posedge clk);
-      if (gx_nfa_tbl_ack || gx_nfa_tbl_rdata != '0) waited++;
+    // Every bank of both tables, with a different entry in each
+    for (int b = 0; b < GX_NBANKS; b++) begin
+      logic [GX_TBL_DATA_W-1:0] mine = data ^ (GX_TBL_DATA_W'(b) << 3);
+      tbl_write(GX_TBL_NFA_HDR, 5 * GX_NBANKS + b, mine);
+      tbl_write(GX_TBL_NFA_TRANS, b * GX_TBKT + 7, mine ^ 1);
     end
-    gx_csr_tbl_req <= 1'b0;
+    for (int b = 0; b < GX_NBANKS; b++) begin
+      logic [GX_TBL_DATA_W-1:0] mine = data ^ (GX_TBL_DATA_W'(b) << 3);
+      tbl_access(1'b0, GX_TBL_NFA_HDR, 5 * GX_NBANKS + b, '0, back);
+      if (back != GX_TBL_DATA_W'(mine[GX_HDR_W-1:0])) fail($sformatf("header read-back, bank %0d", b));
+      tbl_access(1'b0, GX_TBL_NFA_TRANS, b * GX_TBKT + 7, '0, back);
+      low = GX_TBUCKET_W'(mine ^ 1);
+      if (back != GX_TBL_DATA_W'(low)) fail($sformatf("transition read-back, bank %0d", b));
+    end
+    for (int b = 0; b < GX_NBANKS; b++) begin
+      tbl_write(GX_TBL_NFA_HDR, 5 * GX_NBANKS + b, '0);
+      tbl_write(GX_TBL_NFA_TRANS, b * GX_TBKT + 7, '0);
+    end
+    foreach (other_sel[n]) begin
+      @(posedge clk);
+      gx_csr_tbl_req <= 1'b1;
+      gx_csr_tbl_we  <= 1'b0;
+      gx_csr_tbl_sel <= other_sel[n];
+      repeat (10) begin
+        @(posedge clk);
+        if (gx_nfa_tbl_ack || gx_nfa_tbl_rdata != '0) waited++;
+      end
+      gx_csr_tbl_req <= 1'b0;
+    end
     if (waited != 0) fail("answered a select it does not own");
     if (case_errors == 0) passed++;
     else failed++;
@@ -1296,15 +1390,9 @@ module tb_gx_nfa;
     while (!gx_stk_ready) @(posedge clk);
     $display("stack ready after %0d cycles", cycle);
 
-    // Clear both banks of both tables
-    for (int a = 0; a < GX_STATES / 2; a++) begin
-      tbl_write(GX_TBL_NFA_HDR0, a, '0);
-      tbl_write(GX_TBL_NFA_HDR1, a, '0);
-    end
-    for (int a = 0; a < GX_TBKT; a++) begin
-      tbl_write(GX_TBL_NFA_TRANS0, a, '0);
-      tbl_write(GX_TBL_NFA_TRANS1, a, '0);
-    end
+    // Clear every bank of both tables
+    for (int a = 0; a < GX_STATES; a++) tbl_write(GX_TBL_NFA_HDR, a, '0);
+    for (int a = 0; a < GX_NBANKS * GX_TBKT; a++) tbl_write(GX_TBL_NFA_TRANS, a, '0);
     $display("tables cleared at cycle %0d", cycle);
 
     table_readback();
@@ -1334,6 +1422,12 @@ module tb_gx_nfa;
     run_case("active-state capacity");
     case_sibling_rate();
     run_case("sibling step rate");
+    case_tree(0);
+    run_case("steps spread evenly over the lanes");
+    case_tree(1);
+    run_case("every state of a large step in one lane");
+    case_lane_fault();
+    run_case("table fault in one lane among overlapping steps");
 
     $display(
         "case dedup coverage: %0d in-flight hits, %0d table hits, %0d generation wraps inside a document",

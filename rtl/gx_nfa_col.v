@@ -1,0 +1,485 @@
+// NFA collector and step outcome
+module gx_nfa_col (
+    clk,
+    rst_n,
+    gx_nfa_bq_push,
+    gx_nfa_bq_entry,
+    gx_nfa_bq_room,
+    gx_nfa_is_done,
+    gx_nfa_step_close,
+    gx_nfa_take_step,
+    gx_nfa_hd_valid,
+    gx_nfa_hd_single,
+    gx_nfa_hd_group,
+    gx_nfa_hd_acc,
+    gx_nfa_pend_zero,
+    gx_nfa_lane_fault,
+    gx_nfa_take_valid,
+    gx_nfa_take_mask,
+    gx_nfa_op_valid,
+    gx_stk_op_ready,
+    gx_nfa_op_begin,
+    gx_nfa_op_commit,
+    gx_nfa_op_pop,
+    gx_nfa_op_reset,
+    gx_nfa_op_mask,
+    gx_nfa_op_marks,
+    gx_nfa_op_states,
+    gx_stk_cm_valid,
+    gx_stk_cm_ovf,
+    gx_stk_cm_count,
+    gx_nfa_ae_valid,
+    gx_res_ae_ready,
+    gx_nfa_ae_kind,
+    gx_nfa_ae_state,
+    gx_nfa_ae_off,
+    gx_nfa_ae_status,
+    gx_nfa_ae_code,
+    gx_nfa_fail_now,
+    gx_nfa_doc_done,
+    gx_nfa_start_drop,
+    gx_nfa_credit_ret,
+    gx_nfa_table_fault,
+    gx_nfa_busy
+);
+
+  // Take the shared definitions, most of which this unit does not use
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gx_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SPW = GX_SPW;
+  localparam NSTEP = 4;
+  localparam STEP_W = 2;
+  localparam SLOTS = 12;
+  localparam GROUP_W = SLOTS * GX_TGT_W;
+  localparam GI_W = 4;
+  localparam NCAND = 2 * GX_LANES;
+  localparam CW = 5;
+  localparam DB_W = (GX_DBANKS >= 8) ? 3 : (GX_DBANKS >= 4) ? 2 : 1;
+  localparam USED_W = GX_ACT_W + 1;
+  localparam BQ_DEPTH = 8;
+  localparam BQ_IW = 3;
+  localparam BQ_W = 2 + STEP_W + 1 + GX_OFF_W + 2 + 4;
+  localparam OC_DEPTH = 8;
+  localparam OC_IW = 3;
+  localparam OC_W = 2 + GX_OFF_W;
+  localparam AQ_IW = (SPW >= 8) ? 6 : 5;
+  localparam AQ_DEPTH = 1 << AQ_IW;
+  localparam CR_W = 6;
+
+  localparam [1:0] BQ_STEP = 2'd0;
+  localparam [1:0] BQ_POP = 2'd1;
+  localparam [1:0] BQ_DOC_END = 2'd2;
+  localparam [1:0] BQ_EXC = 2'd3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire gx_nfa_bq_push;
+  input wire [BQ_W-1:0] gx_nfa_bq_entry;
+  output wire gx_nfa_bq_room;
+  input wire [NSTEP-1:0] gx_nfa_is_done;
+  output wire gx_nfa_step_close;
+  output wire [STEP_W-1:0] gx_nfa_take_step;
+  input wire [GX_LANES-1:0] gx_nfa_hd_valid;
+  input wire [GX_LANES-1:0] gx_nfa_hd_single;
+  input wire [GX_LANES*GROUP_W-1:0] gx_nfa_hd_group;
+  input wire [GX_LANES*SLOTS-1:0] gx_nfa_hd_acc;
+  input wire [GX_LANES-1:0] gx_nfa_pend_zero;
+  input wire [GX_LANES-1:0] gx_nfa_lane_fault;
+  output reg [GX_LANES-1:0] gx_nfa_take_valid;
+  output reg [GX_LANES*SLOTS-1:0] gx_nfa_take_mask;
+  output reg gx_nfa_op_valid;
+  input wire gx_stk_op_ready;
+  output reg gx_nfa_op_begin;
+  output reg gx_nfa_op_commit;
+  output reg gx_nfa_op_pop;
+  output reg gx_nfa_op_reset;
+  output reg [SPW-1:0] gx_nfa_op_mask;
+  output reg [SPW-1:0] gx_nfa_op_marks;
+  output reg [SPW*GX_STATE_W-1:0] gx_nfa_op_states;
+  input wire gx_stk_cm_valid;
+  input wire gx_stk_cm_ovf;
+  input wire [USED_W-1:0] gx_stk_cm_count;
+  output wire gx_nfa_ae_valid;
+  input wire gx_res_ae_ready;
+  output wire [1:0] gx_nfa_ae_kind;
+  output wire [GX_QID_W-1:0] gx_nfa_ae_state;
+  output wire [GX_OFF_W-1:0] gx_nfa_ae_off;
+  output wire [1:0] gx_nfa_ae_status;
+  output wire [3:0] gx_nfa_ae_code;
+  output wire gx_nfa_fail_now;
+  output wire gx_nfa_doc_done;
+  input wire gx_nfa_start_drop;
+  output reg gx_nfa_credit_ret;
+  output reg gx_nfa_table_fault;
+  output wire gx_nfa_busy;
+
+  integer i;
+  integer j;
+  integer l;
+
+  // Command queue from the front
+  reg [BQ_W-1:0] gx_nfa_bq_q[0:BQ_DEPTH-1];
+  reg [BQ_IW:0] gx_nfa_bq_count_q;
+  reg [BQ_IW-1:0] gx_nfa_bq_rd_q, gx_nfa_bq_wr_q;
+  assign gx_nfa_bq_room = gx_nfa_bq_count_q != BQ_DEPTH;
+  wire [BQ_W-1:0] gx_nfa_bq_head = gx_nfa_bq_q[gx_nfa_bq_rd_q];
+  always @(posedge clk) begin
+    if (gx_nfa_bq_push) gx_nfa_bq_q[gx_nfa_bq_wr_q] <= gx_nfa_bq_entry;
+  end
+
+  // Hold the current command in a register ahead of the queue
+  reg gx_nfa_cmd_valid_q;
+  reg [BQ_W-1:0] gx_nfa_cmd_q;
+  wire gx_nfa_cmd_done;
+  wire gx_nfa_bq_pop = gx_nfa_bq_count_q != {(BQ_IW + 1) {1'b0}} &&
+      (!gx_nfa_cmd_valid_q || gx_nfa_cmd_done);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_nfa_cmd_valid_q <= 1'b0;
+      gx_nfa_cmd_q <= {BQ_W{1'b0}};
+    end else if (gx_nfa_bq_pop) begin
+      gx_nfa_cmd_valid_q <= 1'b1;
+      gx_nfa_cmd_q <= gx_nfa_bq_head;
+    end else if (gx_nfa_cmd_done) begin
+      gx_nfa_cmd_valid_q <= 1'b0;
+    end
+  end
+  wire [1:0] gx_nfa_cmd_kind = gx_nfa_cmd_q[1:0];
+  wire [STEP_W-1:0] gx_nfa_cmd_step_id = gx_nfa_cmd_q[2+:STEP_W];
+  wire gx_nfa_cmd_empty = gx_nfa_cmd_q[2+STEP_W];
+  wire [GX_OFF_W-1:0] gx_nfa_cmd_off = gx_nfa_cmd_q[3+STEP_W+:GX_OFF_W];
+  wire [1:0] gx_nfa_cmd_status = gx_nfa_cmd_q[3+STEP_W+GX_OFF_W+:2];
+  wire [3:0] gx_nfa_cmd_code = gx_nfa_cmd_q[5+STEP_W+GX_OFF_W+:4];
+  assign gx_nfa_take_step = gx_nfa_cmd_step_id;
+
+  // Accept queue space, kept in a register that reserves the pushes of the current cycle
+  wire [AQ_IW:0] gx_nfa_aq_count;
+  reg gx_nfa_aq_room;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gx_nfa_aq_room <= 1'b1;
+    else gx_nfa_aq_room <= {1'b0, gx_nfa_aq_count} + 2 * SPW + 2 <= AQ_DEPTH;
+  end
+  wire gx_nfa_op_free = !gx_nfa_op_valid || gx_stk_op_ready;
+
+  // A document end whose steps have not all resolved
+  reg gx_nfa_end_wait_q;
+  reg [OC_IW:0] gx_nfa_end_owed_q;
+  reg [GX_OFF_W-1:0] gx_nfa_end_off_q;
+  reg [1:0] gx_nfa_end_status_q;
+  reg [3:0] gx_nfa_end_code_q;
+
+  // Two candidates per lane: the first two targets left in its head group. While a document
+  // end waits, the accepting targets of the next document stay in the lanes, so that none
+  // of them reaches the accept queue ahead of that document end.
+  wire gx_nfa_cmd_step = gx_nfa_cmd_valid_q && gx_nfa_cmd_kind == BQ_STEP;
+  wire gx_nfa_col_en = gx_nfa_cmd_step && gx_nfa_aq_room && (gx_nfa_cmd_empty || gx_nfa_op_free);
+  reg [NCAND-1:0] gx_nfa_cd_v;
+  reg [GI_W-1:0] gx_nfa_cd_slot[0:NCAND-1];
+  reg [GX_TGT_W-1:0] gx_nfa_cd_tgt[0:NCAND-1];
+  reg [NCAND-1:0] gx_nfa_cd_acc;
+  reg [SLOTS-1:0] gx_nfa_valid_l;
+  reg [GROUP_W-1:0] gx_nfa_grp_l;
+  reg [SLOTS-1:0] gx_nfa_acc_l;
+  reg [GX_TGT_W-1:0] gx_nfa_slot_tgt;
+  always @* begin
+    for (l = 0; l < GX_LANES; l = l + 1) begin
+      gx_nfa_grp_l = gx_nfa_hd_group[l*GROUP_W+:GROUP_W];
+      gx_nfa_acc_l = gx_nfa_hd_acc[l*SLOTS+:SLOTS];
+      for (i = 0; i < SLOTS; i = i + 1)
+      gx_nfa_valid_l[i] = gx_nfa_col_en && gx_nfa_hd_valid[l] && gx_nfa_grp_l[i*GX_TGT_W] &&
+          !(gx_nfa_end_wait_q && gx_nfa_acc_l[i]);
+      gx_nfa_cd_v[2*l] = 1'b0;
+      gx_nfa_cd_v[2*l+1] = 1'b0;
+      gx_nfa_cd_slot[2*l] = {GI_W{1'b0}};
+      gx_nfa_cd_slot[2*l+1] = {GI_W{1'b0}};
+      for (i = SLOTS - 1; i >= 0; i = i - 1) begin
+        if (gx_nfa_valid_l[i]) begin
+          gx_nfa_cd_v[2*l] = 1'b1;
+          gx_nfa_cd_slot[2*l] = i[GI_W-1:0];
+        end
+      end
+      gx_nfa_cd_tgt[2*l] = gx_nfa_grp_l[gx_nfa_cd_slot[2*l]*GX_TGT_W+:GX_TGT_W];
+
+      // The second one avoids the first one's dedup bank when both are marked
+      for (i = SLOTS - 1; i >= 0; i = i - 1) begin
+        gx_nfa_slot_tgt = gx_nfa_grp_l[i*GX_TGT_W+:GX_TGT_W];
+        if (gx_nfa_valid_l[i] && i[GI_W-1:0] != gx_nfa_cd_slot[2*l] &&
+            (gx_nfa_cmd_empty || !(gx_nfa_slot_tgt[1] && gx_nfa_cd_tgt[2*l][1] &&
+             gx_nfa_slot_tgt[2+:DB_W] == gx_nfa_cd_tgt[2*l][2+:DB_W]))) begin
+          gx_nfa_cd_v[2*l+1] = 1'b1;
+          gx_nfa_cd_slot[2*l+1] = i[GI_W-1:0];
+        end
+      end
+      gx_nfa_cd_tgt[2*l+1] = gx_nfa_grp_l[gx_nfa_cd_slot[2*l+1]*GX_TGT_W+:GX_TGT_W];
+      gx_nfa_cd_acc[2*l] = gx_nfa_acc_l[gx_nfa_cd_slot[2*l]];
+      gx_nfa_cd_acc[2*l+1] = gx_nfa_acc_l[gx_nfa_cd_slot[2*l+1]];
+    end
+  end
+
+  // Keep the first claim on each dedup bank; a later marked target of that bank waits.
+  // A candidate is compared with every earlier one, so no chain runs across the lanes.
+  reg [NCAND-1:0] gx_nfa_cd_keep;
+  reg [NCAND-1:0] gx_nfa_cd_take;
+  reg [CW-1:0] gx_nfa_cd_pos[0:NCAND-1];
+  reg [CW-1:0] gx_nfa_cd_sum;
+  always @* begin
+    for (i = 0; i < NCAND; i = i + 1) begin
+      gx_nfa_cd_keep[i] = gx_nfa_cd_v[i];
+      for (j = 0; j < i; j = j + 1) begin
+        if (!gx_nfa_cmd_empty && gx_nfa_cd_v[j] && gx_nfa_cd_tgt[j][1] && gx_nfa_cd_tgt[i][1] &&
+            gx_nfa_cd_tgt[j][2+:DB_W] == gx_nfa_cd_tgt[i][2+:DB_W])
+          gx_nfa_cd_keep[i] = 1'b0;
+      end
+    end
+    gx_nfa_cd_sum = {CW{1'b0}};
+    for (i = 0; i < NCAND; i = i + 1) begin
+      gx_nfa_cd_pos[i] = gx_nfa_cd_sum;
+      gx_nfa_cd_take[i] = gx_nfa_cd_keep[i] && gx_nfa_cd_sum < SPW;
+      gx_nfa_cd_sum = gx_nfa_cd_sum + gx_nfa_cd_keep[i];
+    end
+  end
+
+  // Place the taken candidates in the operation slots in order
+  reg [SPW-1:0] gx_nfa_col_mask;
+  reg [SPW-1:0] gx_nfa_col_marks;
+  reg [SPW-1:0] gx_nfa_col_acc;
+  reg [SPW*GX_STATE_W-1:0] gx_nfa_col_states;
+  always @* begin
+    gx_nfa_col_mask = {SPW{1'b0}};
+    gx_nfa_col_marks = {SPW{1'b0}};
+    gx_nfa_col_acc = {SPW{1'b0}};
+    gx_nfa_col_states = {SPW * GX_STATE_W{1'b0}};
+    for (j = 0; j < SPW; j = j + 1) begin
+      for (i = 0; i < NCAND; i = i + 1) begin
+        if (gx_nfa_cd_take[i] && gx_nfa_cd_pos[i] == j[CW-1:0]) begin
+          gx_nfa_col_mask[j] = 1'b1;
+          gx_nfa_col_marks[j] = gx_nfa_cd_tgt[i][1];
+          gx_nfa_col_acc[j] = gx_nfa_cd_acc[i];
+          gx_nfa_col_states[j*GX_STATE_W+:GX_STATE_W] = gx_nfa_cd_tgt[i][2+:GX_STATE_W];
+        end
+      end
+    end
+  end
+
+  // Tell each lane which slots of its head left
+  always @* begin
+    for (l = 0; l < GX_LANES; l = l + 1) begin
+      gx_nfa_take_valid[l] = gx_nfa_cd_take[2*l] || gx_nfa_cd_take[2*l+1];
+      gx_nfa_take_mask[l*SLOTS+:SLOTS] =
+          ({{(SLOTS - 1) {1'b0}}, gx_nfa_cd_take[2*l]} << gx_nfa_cd_slot[2*l]) |
+          ({{(SLOTS - 1) {1'b0}}, gx_nfa_cd_take[2*l+1]} << gx_nfa_cd_slot[2*l+1]);
+    end
+  end
+
+  // The step closes in the cycle that takes its last targets
+  reg gx_nfa_after_empty;
+  reg [SLOTS-1:0] gx_nfa_hd_rem;
+  always @* begin
+    gx_nfa_after_empty = gx_nfa_is_done[gx_nfa_cmd_step_id];
+    for (l = 0; l < GX_LANES; l = l + 1) begin
+      for (i = 0; i < SLOTS; i = i + 1)
+      gx_nfa_hd_rem[i] = gx_nfa_hd_group[l*GROUP_W+i*GX_TGT_W] && !gx_nfa_take_mask[l*SLOTS+i];
+      if (!gx_nfa_pend_zero[l] || (gx_nfa_hd_valid[l] &&
+          !(gx_nfa_hd_single[l] && gx_nfa_hd_rem == {SLOTS{1'b0}})))
+        gx_nfa_after_empty = 1'b0;
+    end
+  end
+
+  // Outcome and commit response queues
+  reg [OC_W-1:0] gx_nfa_oc_q[0:OC_DEPTH-1];
+  reg [OC_IW:0] gx_nfa_oc_count_q;
+  reg [OC_IW-1:0] gx_nfa_oc_rd_q, gx_nfa_oc_wr_q;
+  reg [USED_W:0] gx_nfa_rs_q[0:OC_DEPTH-1];
+  reg [OC_IW:0] gx_nfa_rs_count_q;
+  reg [OC_IW-1:0] gx_nfa_rs_rd_q, gx_nfa_rs_wr_q;
+  wire gx_nfa_oc_room = gx_nfa_oc_count_q != OC_DEPTH;
+  wire gx_nfa_oc_none = gx_nfa_oc_count_q == {(OC_IW + 1) {1'b0}};
+
+  // Back command progress
+  reg gx_nfa_bk_begun_q;
+  wire gx_nfa_step_begin = gx_nfa_cmd_step && !gx_nfa_cmd_empty && !gx_nfa_bk_begun_q &&
+      gx_nfa_op_free && gx_nfa_col_en;
+  assign gx_nfa_step_close = gx_nfa_col_en && gx_nfa_after_empty && gx_nfa_oc_room;
+  wire gx_nfa_cmd_pop = gx_nfa_cmd_valid_q && gx_nfa_cmd_kind == BQ_POP && gx_nfa_op_free;
+
+  // A document end sends its reset at once and then waits in its own register until the
+  // steps of its document have resolved, so the back can go on with the next document. An
+  // upstream exception waits for every earlier step, because one of them may still fail at
+  // a lower offset.
+  wire gx_nfa_fail_pending;
+  wire gx_nfa_cmd_end = gx_nfa_cmd_valid_q && gx_nfa_cmd_kind[1] && gx_nfa_aq_room &&
+      gx_nfa_op_free && !gx_nfa_end_wait_q && (gx_nfa_cmd_kind == BQ_DOC_END || gx_nfa_oc_none);
+  assign gx_nfa_cmd_done = gx_nfa_step_close || gx_nfa_cmd_pop || gx_nfa_cmd_end;
+  wire gx_nfa_picked = gx_nfa_col_mask != {SPW{1'b0}};
+  wire gx_nfa_op_load = (!gx_nfa_cmd_empty && gx_nfa_cmd_step &&
+      (gx_nfa_picked || gx_nfa_step_begin || gx_nfa_step_close)) || gx_nfa_cmd_pop || gx_nfa_cmd_end;
+
+  // Operation register towards the stack
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_nfa_op_valid <= 1'b0;
+      gx_nfa_op_begin <= 1'b0;
+      gx_nfa_op_commit <= 1'b0;
+      gx_nfa_op_pop <= 1'b0;
+      gx_nfa_op_reset <= 1'b0;
+      gx_nfa_op_mask <= {SPW{1'b0}};
+      gx_nfa_op_marks <= {SPW{1'b0}};
+      gx_nfa_op_states <= {SPW * GX_STATE_W{1'b0}};
+    end else if (gx_nfa_op_free) begin
+      gx_nfa_op_valid <= gx_nfa_op_load;
+      gx_nfa_op_begin <= gx_nfa_step_begin;
+      gx_nfa_op_commit <= gx_nfa_step_close && !gx_nfa_cmd_empty;
+      gx_nfa_op_pop <= gx_nfa_cmd_pop;
+      gx_nfa_op_reset <= gx_nfa_cmd_end;
+      gx_nfa_op_mask <= (gx_nfa_cmd_step && !gx_nfa_cmd_empty) ? gx_nfa_col_mask : {SPW{1'b0}};
+      gx_nfa_op_marks <= gx_nfa_col_marks;
+      gx_nfa_op_states <= gx_nfa_col_states;
+    end
+  end
+
+  // Table fault of the step being closed
+  wire gx_nfa_step_table = |gx_nfa_lane_fault;
+
+  // Resolve steps in order
+  wire [OC_W-1:0] gx_nfa_oc_head = gx_nfa_oc_q[gx_nfa_oc_rd_q];
+  wire gx_nfa_oc_commit = gx_nfa_oc_head[0];
+  wire gx_nfa_oc_table = gx_nfa_oc_head[1];
+  wire [GX_OFF_W-1:0] gx_nfa_oc_off = gx_nfa_oc_head[2+:GX_OFF_W];
+  reg gx_nfa_doc_failed_q;
+
+  // Resolve on the commit response as it arrives when none is queued
+  wire gx_nfa_rs_queued = gx_nfa_rs_count_q != {(OC_IW + 1) {1'b0}};
+  wire [USED_W:0] gx_nfa_rs_head = gx_nfa_rs_queued ? gx_nfa_rs_q[gx_nfa_rs_rd_q] :
+      {gx_stk_cm_ovf, gx_stk_cm_count};
+  wire gx_nfa_oc_ready = !gx_nfa_oc_none &&
+      (!gx_nfa_oc_commit || gx_nfa_rs_queued || gx_stk_cm_valid);
+  wire gx_nfa_res_ovf = gx_nfa_oc_commit && gx_nfa_rs_head[USED_W];
+  wire gx_nfa_res_fail = gx_nfa_oc_ready && (gx_nfa_oc_table || gx_nfa_res_ovf);
+  // While a document end waits, every step that resolves belongs to that document
+  reg gx_nfa_end_failed_q;
+  wire gx_nfa_res_known = gx_nfa_end_wait_q ? gx_nfa_end_failed_q : gx_nfa_doc_failed_q;
+  wire gx_nfa_res_report_try = gx_nfa_res_fail && !gx_nfa_res_known;
+
+  // Hold a second document's fault until the first one's exception has gone out
+  wire gx_nfa_resolve = gx_nfa_oc_ready && !(gx_nfa_res_report_try && gx_nfa_fail_pending);
+  wire gx_nfa_res_report = gx_nfa_resolve && gx_nfa_res_report_try;
+
+  always @(posedge clk) begin
+    if (gx_nfa_step_close)
+      gx_nfa_oc_q[gx_nfa_oc_wr_q] <= {gx_nfa_cmd_off, gx_nfa_step_table, !gx_nfa_cmd_empty};
+    if (gx_stk_cm_valid) gx_nfa_rs_q[gx_nfa_rs_wr_q] <= {gx_stk_cm_ovf, gx_stk_cm_count};
+  end
+
+  // Document end and exception towards the output
+  wire gx_nfa_cmd_exc_out = gx_nfa_cmd_end && gx_nfa_cmd_kind == BQ_EXC && !gx_nfa_doc_failed_q;
+  wire gx_nfa_cmd_doc_end = gx_nfa_cmd_end && gx_nfa_cmd_kind == BQ_DOC_END;
+  wire [OC_IW:0] gx_nfa_oc_left = gx_nfa_oc_count_q - gx_nfa_resolve;
+  wire gx_nfa_end_now = gx_nfa_cmd_doc_end && gx_nfa_oc_left == {(OC_IW + 1) {1'b0}};
+  wire gx_nfa_end_later = gx_nfa_end_wait_q && gx_nfa_resolve &&
+      gx_nfa_end_owed_q == {{OC_IW{1'b0}}, 1'b1};
+  wire gx_nfa_cmd_doc_out = gx_nfa_end_now || gx_nfa_end_later;
+  assign gx_nfa_fail_now = gx_nfa_res_report || gx_nfa_cmd_exc_out;
+  assign gx_nfa_doc_done = gx_nfa_cmd_doc_out;
+  wire [SPW-1:0] gx_nfa_acc_push = gx_nfa_col_en ? (gx_nfa_col_acc & gx_nfa_col_mask) : {SPW{1'b0}};
+
+  gx_nfa_out u_out (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .gx_nfa_acc_push    (gx_nfa_acc_push),
+      .gx_nfa_acc_states  (gx_nfa_col_states),
+      .gx_nfa_ev_push     (gx_nfa_cmd_exc_out || gx_nfa_cmd_doc_out),
+      .gx_nfa_ev_kind     (gx_nfa_cmd_doc_out ? GX_AE_DOC_END : GX_AE_EXC),
+      .gx_nfa_ev_off      (gx_nfa_end_later ? gx_nfa_end_off_q : gx_nfa_cmd_off),
+      .gx_nfa_ev_status   (gx_nfa_end_later ? gx_nfa_end_status_q : gx_nfa_cmd_status),
+      .gx_nfa_ev_code     (gx_nfa_end_later ? gx_nfa_end_code_q : gx_nfa_cmd_code),
+      .gx_nfa_fail_set    (gx_nfa_res_report),
+      .gx_nfa_fail_off    (gx_nfa_oc_off),
+      .gx_nfa_fail_code   (gx_nfa_oc_table ? GX_OVF_TABLE : GX_OVF_ACTIVE),
+      .gx_nfa_aq_count    (gx_nfa_aq_count),
+      .gx_nfa_fail_pending(gx_nfa_fail_pending),
+      .gx_nfa_ae_valid    (gx_nfa_ae_valid),
+      .gx_res_ae_ready    (gx_res_ae_ready),
+      .gx_nfa_ae_kind     (gx_nfa_ae_kind),
+      .gx_nfa_ae_state    (gx_nfa_ae_state),
+      .gx_nfa_ae_off      (gx_nfa_ae_off),
+      .gx_nfa_ae_status   (gx_nfa_ae_status),
+      .gx_nfa_ae_code     (gx_nfa_ae_code)
+  );
+
+  // Queue pointers and back control
+  reg [CR_W-1:0] gx_nfa_credit_q;
+  wire [CR_W-1:0] gx_nfa_credit_sum = gx_nfa_credit_q + gx_nfa_resolve + gx_nfa_start_drop;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_nfa_bq_count_q <= {(BQ_IW + 1) {1'b0}};
+      gx_nfa_bq_rd_q <= {BQ_IW{1'b0}};
+      gx_nfa_bq_wr_q <= {BQ_IW{1'b0}};
+      gx_nfa_bk_begun_q <= 1'b0;
+      gx_nfa_doc_failed_q <= 1'b0;
+      gx_nfa_end_failed_q <= 1'b0;
+      gx_nfa_end_wait_q <= 1'b0;
+      gx_nfa_end_owed_q <= {(OC_IW + 1) {1'b0}};
+      gx_nfa_end_off_q <= {GX_OFF_W{1'b0}};
+      gx_nfa_end_status_q <= 2'd0;
+      gx_nfa_end_code_q <= 4'd0;
+      gx_nfa_oc_count_q <= {(OC_IW + 1) {1'b0}};
+      gx_nfa_oc_rd_q <= {OC_IW{1'b0}};
+      gx_nfa_oc_wr_q <= {OC_IW{1'b0}};
+      gx_nfa_rs_count_q <= {(OC_IW + 1) {1'b0}};
+      gx_nfa_rs_rd_q <= {OC_IW{1'b0}};
+      gx_nfa_rs_wr_q <= {OC_IW{1'b0}};
+      gx_nfa_credit_q <= {CR_W{1'b0}};
+      gx_nfa_credit_ret <= 1'b0;
+      gx_nfa_table_fault <= 1'b0;
+    end else begin
+      gx_nfa_bq_count_q <= gx_nfa_bq_count_q + gx_nfa_bq_push - gx_nfa_bq_pop;
+      if (gx_nfa_bq_push) gx_nfa_bq_wr_q <= gx_nfa_bq_wr_q + 1'b1;
+      if (gx_nfa_bq_pop) gx_nfa_bq_rd_q <= gx_nfa_bq_rd_q + 1'b1;
+      if (gx_nfa_step_close) gx_nfa_bk_begun_q <= 1'b0;
+      else if (gx_nfa_step_begin) gx_nfa_bk_begun_q <= 1'b1;
+
+      gx_nfa_oc_count_q <= gx_nfa_oc_count_q + gx_nfa_step_close - gx_nfa_resolve;
+      if (gx_nfa_step_close) gx_nfa_oc_wr_q <= gx_nfa_oc_wr_q + 1'b1;
+      if (gx_nfa_resolve) gx_nfa_oc_rd_q <= gx_nfa_oc_rd_q + 1'b1;
+      gx_nfa_rs_count_q <= gx_nfa_rs_count_q + gx_stk_cm_valid -
+          (gx_nfa_resolve && gx_nfa_oc_commit);
+      if (gx_stk_cm_valid) gx_nfa_rs_wr_q <= gx_nfa_rs_wr_q + 1'b1;
+      if (gx_nfa_resolve && gx_nfa_oc_commit) gx_nfa_rs_rd_q <= gx_nfa_rs_rd_q + 1'b1;
+
+      // Raise each document's failure once
+      gx_nfa_table_fault <= gx_nfa_res_report && gx_nfa_oc_table;
+      if (gx_nfa_cmd_doc_end) begin
+        gx_nfa_doc_failed_q <= 1'b0;
+        gx_nfa_end_failed_q <= gx_nfa_doc_failed_q || (gx_nfa_res_fail && gx_nfa_resolve);
+      end else if (gx_nfa_end_wait_q) begin
+        if (gx_nfa_res_fail && gx_nfa_resolve) gx_nfa_end_failed_q <= 1'b1;
+        if (gx_nfa_cmd_exc_out) gx_nfa_doc_failed_q <= 1'b1;
+      end else if (gx_nfa_res_fail && gx_nfa_resolve || gx_nfa_cmd_exc_out) begin
+        gx_nfa_doc_failed_q <= 1'b1;
+      end
+
+      // Hold the document end until its last step resolves
+      if (gx_nfa_cmd_doc_end && !gx_nfa_end_now) begin
+        gx_nfa_end_wait_q <= 1'b1;
+        gx_nfa_end_owed_q <= gx_nfa_oc_left;
+        gx_nfa_end_off_q <= gx_nfa_cmd_off;
+        gx_nfa_end_status_q <= gx_nfa_cmd_status;
+        gx_nfa_end_code_q <= gx_nfa_cmd_code;
+      end else if (gx_nfa_end_wait_q && gx_nfa_resolve) begin
+        gx_nfa_end_owed_q <= gx_nfa_end_owed_q - 1'b1;
+        if (gx_nfa_end_later) gx_nfa_end_wait_q <= 1'b0;
+      end
+
+      gx_nfa_credit_ret <= gx_nfa_credit_sum != {CR_W{1'b0}};
+      gx_nfa_credit_q <= gx_nfa_credit_sum - (gx_nfa_credit_sum != {CR_W{1'b0}});
+    end
+  end
+
+  assign gx_nfa_busy = gx_nfa_bq_count_q != {(BQ_IW + 1) {1'b0}} || gx_nfa_cmd_valid_q ||
+      !gx_nfa_oc_none || gx_nfa_aq_count != {(AQ_IW + 1) {1'b0}} || gx_nfa_ae_valid ||
+      gx_nfa_op_valid || gx_nfa_credit_q != {CR_W{1'b0}} || gx_nfa_credit_ret ||
+      gx_nfa_fail_pending || gx_nfa_end_wait_q;
+
+endmodule
