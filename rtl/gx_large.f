@@ -18,6 +18,7 @@ rtl/gx_prd.v
 rtl/gx_nfa_lane.v
 rtl/gx_nfa_out.v
 rtl/gx_nfa.v
+rtl/gx_stk_list.v
 rtl/gx_stk.v
 rtl/gx_res_out.v
 rtl/gx_res.v

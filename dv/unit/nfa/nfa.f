@@ -6,6 +6,7 @@ rtl/ram/gx_ram_1r1w.v
 rtl/gx_nfa_lane.v
 rtl/gx_nfa_out.v
 rtl/gx_nfa.v
+rtl/gx_stk_list.v
 rtl/gx_stk.v
 dv/checkers/gx_nfa_chk.sv
 dv/checkers/gx_stk_chk.sv
