@@ -74,7 +74,7 @@ module gx_nfa (
   localparam BANKS = GX_NBANKS / GX_LANES;
   localparam LANE_W = GX_NBANK_W - ((BANKS == 2) ? 1 : 0);
   localparam [GX_STATE_W-1:0] LANE_MASK = GX_LANES - 1;
-  localparam [GX_NBANK_W-1:0] BANK_LANE_MASK = GX_LANES - 1;
+  localparam [GX_NBANK_W-1:0] BANK_LANE_MASK = GX_LANES[GX_NBANK_W-1:0] - 1'b1;
 
   localparam [1:0] BQ_STEP = 2'd0;
   localparam [1:0] BQ_POP = 2'd1;

@@ -182,7 +182,7 @@ module gx_nfa_col (
   reg [SLOTS-1:0] gx_nfa_valid_l;
   reg [GROUP_W-1:0] gx_nfa_grp_l;
   reg [SLOTS-1:0] gx_nfa_acc_l;
-  reg [GX_TGT_W-1:0] gx_nfa_slot_tgt;
+  reg [2+DB_W-1:1] gx_nfa_slot_tgt;
   always @* begin
     for (l = 0; l < GX_LANES; l = l + 1) begin
       gx_nfa_grp_l = gx_nfa_hd_group[l*GROUP_W+:GROUP_W];
@@ -204,7 +204,7 @@ module gx_nfa_col (
 
       // The second one avoids the first one's dedup bank when both are marked
       for (i = SLOTS - 1; i >= 0; i = i - 1) begin
-        gx_nfa_slot_tgt = gx_nfa_grp_l[i*GX_TGT_W+:GX_TGT_W];
+        gx_nfa_slot_tgt = gx_nfa_grp_l[i*GX_TGT_W+1+:DB_W+1];
         if (gx_nfa_valid_l[i] && i[GI_W-1:0] != gx_nfa_cd_slot[2*l] &&
             (gx_nfa_cmd_empty || !(gx_nfa_slot_tgt[1] && gx_nfa_cd_tgt[2*l][1] &&
              gx_nfa_slot_tgt[2+:DB_W] == gx_nfa_cd_tgt[2*l][2+:DB_W]))) begin

@@ -36,7 +36,7 @@ module gx_xpf (
   /* verilator lint_on UNUSEDPARAM */
 
   // Widths of the NFA to stack link
-  localparam GX_XPF_SPW = 2 * GX_LANES;
+  localparam GX_XPF_SPW = GX_SPW;
   localparam GX_XPF_USED_W = GX_ACT_W + 1;
   localparam GX_XPF_SEQ_W = 2;
 
