@@ -6,6 +6,7 @@ localparam int GX_REG_VERSION = 'h004;
 localparam int GX_REG_BUILD = 'h008;
 localparam int GX_REG_CAP_QUERIES = 'h010;
 localparam int GX_REG_CHAIN_LIMIT = 'h038;
+localparam int GX_REG_CAP_NFA_BANKS = 'h03C;
 localparam int GX_REG_CTRL = 'h040;
 localparam int GX_REG_STATUS = 'h044;
 localparam int GX_REG_START_STATE = 'h048;

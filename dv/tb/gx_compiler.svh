@@ -11,8 +11,8 @@ localparam int GX_SEL_NAME_HASH0 = 0;
 localparam int GX_SEL_NAME_STORE = 2;
 localparam int GX_SEL_PRED_HASH0 = 3;
 localparam int GX_SEL_PRED_VALUE = 5;
-localparam int GX_SEL_HDR0 = 6;
-localparam int GX_SEL_TRANS0 = 8;
+localparam int GX_SEL_HDR = 6;
+localparam int GX_SEL_TRANS = 8;
 localparam int GX_SEL_ACCEPT_MAP = 10;
 localparam int GX_SEL_QUERY_LIST = 11;
 
@@ -58,6 +58,8 @@ class gx_sizes;
   int name_buckets, name_bucket_bits, name_store_words;
   int pred_buckets, pred_bucket_bits;
   int trans_buckets;
+  int nfa_banks;
+  int word_states;
   int state_w, nsym_w, sym_w, pred_w, pkey_w, qid_w, nstore_w, tgt_w;
   int sym_unknown, sym_wild, pkey_none;
   int name_entry_w, pred_entry_w, trans_entry_w, trans_overflow_bit;
@@ -81,6 +83,8 @@ class gx_sizes;
       pred_buckets = 64;
       pred_bucket_bits = 6;
       trans_buckets = 1024;
+      nfa_banks = 2;
+      word_states = 2;
       state_w = 11;
       nsym_w = 10;
       pred_w = 8;
@@ -98,7 +102,9 @@ class gx_sizes;
       name_store_words = 16384;
       pred_buckets = 512;
       pred_bucket_bits = 9;
-      trans_buckets = 8192;
+      trans_buckets = 2048;
+      nfa_banks = 8;
+      word_states = 8;
       state_w = 14;
       nsym_w = 13;
       pred_w = 11;
@@ -126,6 +132,15 @@ class gx_sizes;
     am_items = qid_w;
     am_count = am_items + 7;
   endfunction
+
+  // NFA bank of a state, and the select 8 address of a bucket of a bank
+  function int bank_of(int state);
+    return state % nfa_banks;
+  endfunction
+
+  function int trans_address(int bank, int bucket);
+    return bank * trans_buckets + bucket;
+  endfunction
 endclass
 
 // Set a field of an entry
@@ -150,6 +165,7 @@ class gx_trie_node;
   string pred_attr;
   string pred_value;
   int depth;
+  gx_trie_node parent;
   gx_trie_node desc_child;
   gx_trie_node children[string];
   string child_order[$];
@@ -160,6 +176,9 @@ class gx_trie_node;
   int wild_a;
   int wild_b;
   int desc_target;
+
+  // Banks of the descendant states from the root down to this node
+  int path_desc[];
 endclass
 
 class gx_compiler extends gx_active_counter;
@@ -189,8 +208,8 @@ class gx_compiler extends gx_active_counter;
   // Figures of the last compile
   int transition_count;
   int longest_chain;
-  int even_states;
-  int odd_states;
+  int bank_states[];
+  int bank_transitions[];
 
   function new(bit small_build);
     sizes = new(small_build);
@@ -300,6 +319,7 @@ class gx_compiler extends gx_active_counter;
             cur.desc_child.is_desc = 1;
             cur.desc_child.marked = 1;
             cur.desc_child.depth = cur.depth + 1;
+            cur.desc_child.parent = cur;
           end
           parent = cur.desc_child;
         end
@@ -311,6 +331,7 @@ class gx_compiler extends gx_active_counter;
           child.pred_value = step.pred_value;
           child.marked = parent.is_desc;
           child.depth = parent.depth + 1;
+          child.parent = parent;
           parent.children[key] = child;
           parent.child_order.push_back(key);
         end
@@ -361,14 +382,38 @@ class gx_compiler extends gx_active_counter;
     return 1;
   endfunction
 
-  // Number the states, accepting ones first, alternating the low bit
+  // Transitions a state will own: named and predicated children, own and copied
+  function int own_transitions(gx_trie_node n);
+    int count = 0;
+    foreach (n.children[key]) count += !(n.children[key].test == "*" && !n.children[key].has_pred);
+    if (n.desc_child != null)
+      foreach (n.desc_child.children[key])
+        count += !(n.desc_child.children[key].test == "*" && !n.desc_child.children[key].has_pred);
+    return count;
+  endfunction
+
+  // The state whose step reaches this node: the parent, or the owner of a descendant parent
+  function gx_trie_node step_owner(gx_trie_node n);
+    if (n.parent == null) return null;
+    if (n.parent.is_desc && n.parent.parent != null) return n.parent.parent;
+    return n.parent;
+  endfunction
+
+  // Number the states, accepting ones first. Each state takes the bank that holds the fewest
+  // states reached by the same step, descendant states of its path and states of the same
+  // name test, so that the states of one step spread over the lanes.
   function bit number_states(output string err);
     gx_trie_node order[$];
     gx_trie_node pending[$];
     int accepting = 0;
-    int next_free[2][2];
-    int limit[2];
-    bit parity = 0;
+    int banks = sizes.nfa_banks;
+    int free_count[2][];
+    int next_free[2][];
+    int pool_end[2];
+    int by_owner[int][];
+    int by_test[string][];
+    int load_states[];
+    int load_trans[];
     err = "";
 
     pending.push_back(root);
@@ -384,32 +429,77 @@ class gx_compiler extends gx_active_counter;
       return 0;
     end
 
-    // Split the numbers: accepting states below the accept count, the rest above
+    // Pool 1 holds the accepting states below the accept count, pool 0 the rest above it
     accept_count = accepting;
-    limit[1] = accepting;
-    limit[0] = order.size();
-    next_free[1][0] = 0;
-    next_free[1][1] = 1;
-    next_free[0][0] = accepting + (accepting % 2);
-    next_free[0][1] = accepting + 1 - (accepting % 2);
+    pool_end[1] = accepting;
+    pool_end[0] = order.size();
+    for (int pool = 0; pool < 2; pool++) begin
+      int first = pool ? 0 : accepting;
+      free_count[pool] = new[banks];
+      next_free[pool] = new[banks];
+      for (int b = 0; b < banks; b++) begin
+        int n0 = first + ((b - first % banks + banks) % banks);
+        next_free[pool][b] = n0;
+        free_count[pool][b] = n0 < pool_end[pool] ? (pool_end[pool] - 1 - n0) / banks + 1 : 0;
+      end
+    end
+    load_states = new[banks];
+    load_trans  = new[banks];
+    foreach (load_states[b]) begin
+      load_states[b] = 0;
+      load_trans[b]  = 0;
+    end
+    by_number.delete();
     repeat (order.size()) by_number.push_back(null);
+
     foreach (order[i]) begin
-      int pool = order[i].query_ids.size() > 0;
-      int p = parity;
-      if (next_free[pool][p] >= limit[pool]) p = 1 - p;
-      order[i].number = next_free[pool][p];
-      next_free[pool][p] += 2;
-      by_number[order[i].number] = order[i];
-      parity = ~parity;
+      gx_trie_node n = order[i];
+      gx_trie_node owner = step_owner(n);
+      int pool = n.query_ids.size() > 0;
+      int best = -1;
+      longint best_score = 0;
+      int bank;
+      int group = owner != null ? owner.number : -1;
+
+      if (!by_owner.exists(group)) begin
+        by_owner[group] = new[banks];
+        for (int b = 0; b < banks; b++) by_owner[group][b] = 0;
+      end
+      if (!by_test.exists(n.test)) begin
+        by_test[n.test] = new[banks];
+        for (int b = 0; b < banks; b++) by_test[n.test][b] = 0;
+      end
+      n.path_desc = new[banks];
+      foreach (n.path_desc[b]) n.path_desc[b] = n.parent != null ? n.parent.path_desc[b] : 0;
+
+      // Score every bank that still has a free number in the pool
+      for (int b = 0; b < banks; b++) begin
+        longint score;
+        if (free_count[pool][b] == 0) continue;
+        score = by_owner[group][b] + (n.is_desc ? n.path_desc[b] : 0);
+        score = score * 1024 + by_test[n.test][b];
+        score = score * 65536 + load_trans[b] + load_states[b];
+        if (best < 0 || score < best_score) begin
+          best = b;
+          best_score = score;
+        end
+      end
+      bank = best;
+      n.number = next_free[pool][bank];
+      next_free[pool][bank] += banks;
+      free_count[pool][bank]--;
+      by_number[n.number] = n;
+      by_owner[group][bank]++;
+      by_test[n.test][bank]++;
+      if (n.is_desc) n.path_desc[bank]++;
+      load_states[bank]++;
+      load_trans[bank] += own_transitions(n);
     end
     start_number = root.number;
 
-    even_states  = 0;
-    odd_states   = 0;
-    foreach (order[i]) begin
-      if (order[i].number % 2) odd_states++;
-      else even_states++;
-    end
+    bank_states = new[banks];
+    foreach (bank_states[b]) bank_states[b] = 0;
+    foreach (order[i]) bank_states[sizes.bank_of(order[i].number)]++;
     return 1;
   endfunction
 
@@ -614,28 +704,29 @@ class gx_compiler extends gx_active_counter;
     return 1;
   endfunction
 
-  // Linear probing from the CRC bucket in the bank of the state's low bit
+  // Linear probing from the CRC bucket, wrapping inside the state's bank
   function bit place_transitions(output string err);
-    int used[2][];
-    bit overflow[2][];
-    bit [511:0] bucket_data[2][];
+    int banks = sizes.nfa_banks;
     int n = sizes.trans_buckets;
+    int used[];
+    bit overflow[];
+    bit [511:0] bucket_data[];
     err = "";
     longest_chain = 0;
-    for (int b = 0; b < 2; b++) begin
-      used[b] = new[n];
-      overflow[b] = new[n];
-      bucket_data[b] = new[n];
-      for (int i = 0; i < n; i++) begin
-        used[b][i] = 0;
-        overflow[b][i] = 0;
-        bucket_data[b][i] = '0;
-      end
+    used = new[banks * n];
+    overflow = new[banks * n];
+    bucket_data = new[banks * n];
+    foreach (used[i]) begin
+      used[i] = 0;
+      overflow[i] = 0;
+      bucket_data[i] = '0;
     end
+    bank_transitions = new[banks];
+    foreach (bank_transitions[b]) bank_transitions[b] = 0;
 
     foreach (by_number[s]) begin
       gx_trie_node node = by_number[s];
-      int bank = s % 2;
+      int bank = sizes.bank_of(s);
       foreach (node.trans_keys[t]) begin
         longint key = node.trans_keys[t];
         int sym = (key >> 16) & 16'hFFFF;
@@ -643,62 +734,52 @@ class gx_compiler extends gx_active_counter;
         bit [31:0] c = gx_crc32c(gx_trans_key_bytes(s, sym));
         int h = c & (n - 1);
         int hop = 0;
+        int at;
         int lsb;
-        while (used[bank][(h+hop)%n] == 4) begin
-          overflow[bank][(h+hop)%n] = 1;
+        while (used[sizes.trans_address(bank, (h+hop)%n)] == 4) begin
           hop++;
           if (hop >= sizes.chain_limit) begin
             err = $sformatf(
-                "transition of state %0d needs more than the chain limit of %0d buckets",
-                s,
-                sizes.chain_limit
-            );
+                "placement failed: a transition of state %0d (bank %0d, home bucket %0d) needs more than the chain limit of %0d buckets",
+                s, bank, h, sizes.chain_limit);
             return 0;
           end
         end
+        for (int k = 0; k < hop; k++) overflow[sizes.trans_address(bank, (h+k)%n)] = 1;
         if (hop + 1 > longest_chain) longest_chain = hop + 1;
-        lsb = used[bank][(h+hop)%n] * sizes.trans_entry_w;
-        used[bank][(h+hop)%n]++;
-        bucket_data[bank][(h+hop)%n] = gx_set(bucket_data[bank][(h+hop)%n], lsb, 1, 1);
-        bucket_data[bank][(h+hop)%n] =
-            gx_set(bucket_data[bank][(h+hop)%n], lsb + sizes.te_state, sizes.state_w, s);
-        bucket_data[bank][(h+hop)%n] =
-            gx_set(bucket_data[bank][(h+hop)%n], lsb + sizes.te_sym, sizes.sym_w, sym);
-        bucket_data[bank][(h+hop)%n] =
-            gx_set(bucket_data[bank][(h+hop)%n], lsb + sizes.te_pkey, sizes.pkey_w, pkey);
-        bucket_data[bank][(h+hop)%n] =
-            gx_set(bucket_data[bank][(h+hop)%n], lsb + sizes.te_tgt_a, sizes.tgt_w, target_a[key]);
-        bucket_data[bank][(h+hop)%n] =
-            gx_set(bucket_data[bank][(h+hop)%n], lsb + sizes.te_tgt_b, sizes.tgt_w, target_b[key]);
+        at = sizes.trans_address(bank, (h + hop) % n);
+        lsb = used[at] * sizes.trans_entry_w;
+        used[at]++;
+        bank_transitions[bank]++;
+        bucket_data[at] = gx_set(bucket_data[at], lsb, 1, 1);
+        bucket_data[at] = gx_set(bucket_data[at], lsb + sizes.te_state, sizes.state_w, s);
+        bucket_data[at] = gx_set(bucket_data[at], lsb + sizes.te_sym, sizes.sym_w, sym);
+        bucket_data[at] = gx_set(bucket_data[at], lsb + sizes.te_pkey, sizes.pkey_w, pkey);
+        bucket_data[at] = gx_set(bucket_data[at], lsb + sizes.te_tgt_a, sizes.tgt_w, target_a[key]);
+        bucket_data[at] = gx_set(bucket_data[at], lsb + sizes.te_tgt_b, sizes.tgt_w, target_b[key]);
       end
     end
 
     // Refuse a run of overflow bits as long as the chain limit, which faults any probe in it
-    for (int b = 0; b < 2; b++) begin
+    for (int b = 0; b < banks; b++) begin
       int run = 0;
       for (int i = 0; i < 2 * n; i++) begin
-        run = overflow[b][i%n] ? run + 1 : 0;
+        run = overflow[sizes.trans_address(b, i%n)] ? run + 1 : 0;
         if (run >= sizes.chain_limit) begin
-          err = $sformatf(
-              "bank %0d has %0d overflowing buckets in a row at bucket %0d",
-              b,
-              run,
-              (i - run + 1) % n
-          );
+          err = $sformatf("placement failed: bank %0d has %0d overflowing buckets in a row at bucket %0d",
+                          b, run, (i - run + 1) % n);
           return 0;
         end
       end
     end
 
-    for (int b = 0; b < 2; b++) begin
-      for (int i = 0; i < n; i++) begin
-        gx_tbl_entry_t e;
-        e.sel = GX_SEL_TRANS0 + b;
-        e.addr = i;
-        e.data = bucket_data[b][i];
-        e.data[sizes.trans_overflow_bit] = overflow[b][i];
-        entries.push_back(e);
-      end
+    foreach (used[i]) begin
+      gx_tbl_entry_t e;
+      e.sel = GX_SEL_TRANS;
+      e.addr = i;
+      e.data = bucket_data[i];
+      e.data[sizes.trans_overflow_bit] = overflow[i];
+      entries.push_back(e);
     end
     return 1;
   endfunction
@@ -714,8 +795,8 @@ class gx_compiler extends gx_active_counter;
         if (((node.trans_keys[t] >> 16) & 16'hFFFF) == sizes.sym_wild) pwild = 1;
         else named = 1;
       end
-      e.sel = GX_SEL_HDR0 + (s % 2);
-      e.addr = s / 2;
+      e.sel = GX_SEL_HDR;
+      e.addr = s;
       e.data = '0;
       e.data[0] = named;
       e.data[1] = pwild;
@@ -765,6 +846,15 @@ class gx_compiler extends gx_active_counter;
       entries.push_back(e);
     end
     return 1;
+  endfunction
+
+  // States and transitions per bank, as text
+  function string bank_summary();
+    string text = "states per bank";
+    foreach (bank_states[b]) text = {text, $sformatf(" %0d", bank_states[b])};
+    text = {text, ", transitions per bank"};
+    foreach (bank_transitions[b]) text = {text, $sformatf(" %0d", bank_transitions[b])};
+    return text;
   endfunction
 
   // Satisfied predicates of an attribute list

@@ -254,6 +254,7 @@ class gx_env;
     check_reg('h030, sizes.depth, "CAP_DEPTH");
     check_reg('h034, sizes.active, "CAP_ACTIVE");
     check_reg(GX_REG_CHAIN_LIMIT, 64, "CHAIN_LIMIT");
+    check_reg(GX_REG_CAP_NFA_BANKS, sizes.nfa_banks, "CAP_NFA_BANKS");
     check_reg(GX_REG_CTRL, 0, "CTRL");
     check_reg(GX_REG_DOC_LIMIT, 16777216, "DOC_LIMIT");
   endtask
@@ -327,10 +328,10 @@ class gx_env;
     model.counter = compiler;
     scoreboard.set_queries(queries);
     $display(
-        "[%0d] loaded %0d queries: %0d states (%0d even, %0d odd), %0d transitions, longest chain %0d, %0d entries in %0d cycles",
-        ctl.cycle, queries.size(), compiler.by_number.size(), compiler.even_states,
-        compiler.odd_states, compiler.transition_count, compiler.longest_chain,
-        compiler.entries.size(), ctl.cycle - began);
+        "[%0d] loaded %0d queries: %0d states, %0d transitions, longest chain %0d, %0d entries in %0d cycles",
+        ctl.cycle, queries.size(), compiler.by_number.size(), compiler.transition_count,
+        compiler.longest_chain, compiler.entries.size(), ctl.cycle - began);
+    $display("[%0d] %s", ctl.cycle, compiler.bank_summary());
   endtask
 
   function gx_doc_item send(gx_bytes_t doc, string label);

@@ -198,6 +198,11 @@ class gx_image_sim;
   // Image contents by select and address
   bit [511:0] memory[longint];
 
+  // NFA banking as the specification states it: bank s mod B, home bucket from the low CRC bits
+  int banks;
+  int home_bits;
+  int bank_buckets;
+
   // Figures of the last run
   int largest_set;
   int largest_entries;
@@ -207,6 +212,18 @@ class gx_image_sim;
   function new(bit small_build);
     sizes  = new(small_build);
     reader = new();
+    banks = small_build ? 2 : 8;
+    home_bits = small_build ? 10 : 11;
+    bank_buckets = 1 << home_bits;
+  endfunction
+
+  function int bank(int state);
+    return state % banks;
+  endfunction
+
+  // Select 8 address of hop k of a probe of a state whose home bucket is h
+  function int chain_address(int state, int h, int hop);
+    return bank(state) * bank_buckets + (h + hop) % bank_buckets;
   endfunction
 
   function longint slot(int sel, int addr);
@@ -224,30 +241,41 @@ class gx_image_sim;
     errors.delete();
     start_state  = start;
     accept_count = accepting;
-    foreach (entries[i]) memory[slot(entries[i].sel, entries[i].addr)] = entries[i].data;
-    for (int bank = 0; bank < 2; bank++) begin
-      for (int b = 0; b < sizes.trans_buckets; b++) begin
-        bit [511:0] data;
-        if (!memory.exists(slot(GX_SEL_TRANS0 + bank, b))) begin
-          error($sformatf("transition bank %0d bucket %0d not written", bank, b));
-          continue;
-        end
-        data = memory[slot(GX_SEL_TRANS0+bank, b)];
-        for (int k = 0; k < 4; k++) begin
-          int lsb = k * sizes.trans_entry_w;
-          longint key;
-          int state;
-          if (!data[lsb]) continue;
-          state = gx_get(data, lsb + sizes.te_state, sizes.state_w);
-          key = (longint'(state) << 32) |
-              (longint'(gx_get(data, lsb + sizes.te_sym, sizes.sym_w)) << 16) |
-              longint'(gx_get(data, lsb + sizes.te_pkey, sizes.pkey_w));
-          if (key_seen.exists(key)) error($sformatf("transition key of state %0d repeated", state));
-          key_seen[key] = 1;
-          if (state % 2 != bank) error($sformatf("state %0d placed in bank %0d", state, bank));
-          add_reference(state, gx_get(data, lsb + sizes.te_tgt_a, sizes.tgt_w));
-          add_reference(state, gx_get(data, lsb + sizes.te_tgt_b, sizes.tgt_w));
-        end
+    foreach (entries[i]) begin
+      int sel = entries[i].sel;
+      if (sel == 7 || sel == 9 || sel > 11)
+        error($sformatf("entry at select %0d, which the tables do not have", sel));
+      else if (sel == GX_SEL_TRANS && entries[i].addr >= banks * bank_buckets)
+        error($sformatf("transition bucket at address %0d, past %0d banks of %0d", entries[i].addr,
+                        banks, bank_buckets));
+      else if (sel == GX_SEL_HDR && entries[i].addr >= sizes.states)
+        error($sformatf("state header at address %0d, past %0d states", entries[i].addr,
+                        sizes.states));
+      memory[slot(sel, entries[i].addr)] = entries[i].data;
+    end
+    for (int address = 0; address < banks * bank_buckets; address++) begin
+      bit [511:0] data;
+      if (!memory.exists(slot(GX_SEL_TRANS, address))) begin
+        error($sformatf("transition bucket %0d of bank %0d not written", address % bank_buckets,
+                        address / bank_buckets));
+        continue;
+      end
+      data = memory[slot(GX_SEL_TRANS, address)];
+      for (int k = 0; k < 4; k++) begin
+        int lsb = k * sizes.trans_entry_w;
+        longint key;
+        int state;
+        if (!data[lsb]) continue;
+        state = gx_get(data, lsb + sizes.te_state, sizes.state_w);
+        key = (longint'(state) << 32) |
+            (longint'(gx_get(data, lsb + sizes.te_sym, sizes.sym_w)) << 16) |
+            longint'(gx_get(data, lsb + sizes.te_pkey, sizes.pkey_w));
+        if (key_seen.exists(key)) error($sformatf("transition key of state %0d repeated", state));
+        key_seen[key] = 1;
+        if (bank(state) != address / bank_buckets)
+          error($sformatf("state %0d placed in bank %0d", state, address / bank_buckets));
+        add_reference(state, gx_get(data, lsb + sizes.te_tgt_a, sizes.tgt_w));
+        add_reference(state, gx_get(data, lsb + sizes.te_tgt_b, sizes.tgt_w));
       end
     end
     check_marks();
@@ -264,7 +292,7 @@ class gx_image_sim;
   endfunction
 
   function bit self_loop(int state);
-    longint key = slot(GX_SEL_HDR0 + state % 2, state / 2);
+    longint key = slot(GX_SEL_HDR, state);
     return memory.exists(key) && memory[key][2];
   endfunction
 
@@ -272,7 +300,7 @@ class gx_image_sim;
   function void check_marks();
     bit needs_mark[int];
     for (int state = 0; state < sizes.states; state++) begin
-      longint key = slot(GX_SEL_HDR0 + state % 2, state / 2);
+      longint key = slot(GX_SEL_HDR, state);
       if (!memory.exists(key)) continue;
       add_reference(state, gx_get(memory[key], sizes.hdr_wild_a, sizes.tgt_w));
       add_reference(state, gx_get(memory[key], sizes.hdr_wild_b, sizes.tgt_w));
@@ -368,10 +396,10 @@ class gx_image_sim;
   // Bucket walk for (state, symbol); returns 0 when the chain limit faults
   function bit probe(int state, int sym, bit satisfied[int], ref bit next[int]);
     bit [31:0] c = gx_crc32c(gx_trans_key_bytes(state, sym));
-    int h = c & (sizes.trans_buckets - 1);
+    int h = c & ((1 << home_bits) - 1);
     probes++;
     for (int hop = 0; hop < sizes.chain_limit; hop++) begin
-      bit [511:0] data = entry(GX_SEL_TRANS0 + state % 2, (h + hop) % sizes.trans_buckets);
+      bit [511:0] data = entry(GX_SEL_TRANS, chain_address(state, h, hop));
       probe_buckets++;
       for (int k = 0; k < 4; k++) begin
         int lsb = k * sizes.trans_entry_w;
@@ -403,7 +431,7 @@ class gx_image_sim;
     next_states.delete();
     foreach (parent[i]) begin
       int t = parent[i];
-      bit [511:0] hdr = entry(GX_SEL_HDR0 + t % 2, t / 2);
+      bit [511:0] hdr = entry(GX_SEL_HDR, t);
       if (hdr[2]) next[t] = 1;
       add_target(gx_get(hdr, sizes.hdr_wild_a, sizes.tgt_w), next);
       add_target(gx_get(hdr, sizes.hdr_wild_b, sizes.tgt_w), next);

@@ -109,11 +109,33 @@ class gx_tests;
     env.write_reg(GX_REG_TBL_SEL, 12, GX_RESP_OKAY, "TBL_SEL");
     env.write_reg(GX_REG_TBL_ADDR, 0, GX_RESP_OKAY, "TBL_ADDR");
     env.write_reg(GX_REG_TBL_CMD, 1, GX_RESP_SLVERR, "TBL_CMD");
-    env.write_reg(GX_REG_TBL_SEL, GX_SEL_TRANS0, GX_RESP_OKAY, "TBL_SEL");
-    env.write_reg(GX_REG_TBL_ADDR, env.sizes.trans_buckets, GX_RESP_OKAY, "TBL_ADDR");
+    env.write_reg(GX_REG_TBL_SEL, GX_SEL_TRANS, GX_RESP_OKAY, "TBL_SEL");
+    env.write_reg(GX_REG_TBL_ADDR, env.sizes.nfa_banks * env.sizes.trans_buckets, GX_RESP_OKAY,
+                  "TBL_ADDR");
     env.write_reg(GX_REG_TBL_CMD, 2, GX_RESP_SLVERR, "TBL_CMD");
+
+    // Check that the retired selects 7 and 9 are refused at address 0
+    env.write_reg(GX_REG_TBL_ADDR, 0, GX_RESP_OKAY, "TBL_ADDR");
+    env.write_reg(GX_REG_TBL_SEL, 7, GX_RESP_OKAY, "TBL_SEL");
+    env.write_reg(GX_REG_TBL_CMD, 2, GX_RESP_SLVERR, "TBL_CMD");
+    env.write_reg(GX_REG_TBL_SEL, 9, GX_RESP_OKAY, "TBL_SEL");
+    env.write_reg(GX_REG_TBL_CMD, 1, GX_RESP_SLVERR, "TBL_CMD");
     env.axil.forget_stage();
-    env.check_reg('h11C, 5, "CNT_REJECTED");
+    env.check_reg('h11C, 7, "CNT_REJECTED");
+
+    // Check that the last bucket of the last bank and the last state header are taken
+    begin
+      bit [511:0] data;
+      int resp;
+      env.axil.read_entry(GX_SEL_TRANS, env.sizes.nfa_banks * env.sizes.trans_buckets - 1, data,
+                          resp);
+      if (resp != GX_RESP_OKAY)
+        env.scoreboard.note_failure($sformatf("read of the last transition bucket got %0d", resp));
+      env.axil.read_entry(GX_SEL_HDR, env.sizes.states - 1, data, resp);
+      if (resp != GX_RESP_OKAY)
+        env.scoreboard.note_failure($sformatf("read of the last state header got %0d", resp));
+      env.axil.forget_stage();
+    end
 
     // Clear a counter by writing it
     env.write_reg(GX_REG_CNT_DOCS, 32'hFFFF_FFFF, GX_RESP_OKAY, "CNT_DOCS");

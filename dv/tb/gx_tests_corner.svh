@@ -647,11 +647,11 @@ class gx_corner_tests;
     env.wait_results();
 
     // Set the overflow bit of every bucket in the start state's bank
-    bank = env.compiler.start_state() % 2;
+    bank = env.sizes.bank_of(env.compiler.start_state());
     env.drain();
     foreach (env.compiler.entries[i]) begin
       gx_tbl_entry_t e = env.compiler.entries[i];
-      if (e.sel == GX_SEL_TRANS0 + bank) begin
+      if (e.sel == GX_SEL_TRANS && e.addr / env.sizes.trans_buckets == bank) begin
         e.data[env.sizes.trans_overflow_bit] = 1'b1;
         env.axil.write_entry(e, resp);
         env.axil.written[(longint'(e.sel)<<32)|longint'(e.addr)] = e.data;
@@ -672,7 +672,7 @@ class gx_corner_tests;
       string want[$] = '{"OVERFLOW TABLE 2", "OK", "OVERFLOW TABLE 8", "OK 2"};
 
       // The descendant state of //c probes in its own bank
-      if (env.compiler.root.desc_child.number % 2 == bank) begin
+      if (env.sizes.bank_of(env.compiler.root.desc_child.number) == bank) begin
         want[3] = "OVERFLOW TABLE 7";
         faults++;
       end

@@ -423,9 +423,10 @@ class gx_tests_ctl;
     env.load_queries(queries);
     foreach (env.compiler.entries[i]) begin
       gx_tbl_entry_t e = env.compiler.entries[i];
-      int bank = env.compiler.start_state % 2;
-      if (e.sel == GX_SEL_HDR0 + bank && e.addr == env.compiler.start_state / 2) header = e;
-      else if (e.sel == GX_SEL_TRANS0 + bank && e.data != 0 && !have_bucket) begin
+      int bank = env.sizes.bank_of(env.compiler.start_state);
+      if (e.sel == GX_SEL_HDR && e.addr == env.compiler.start_state) header = e;
+      else if (e.sel == GX_SEL_TRANS && e.addr / env.sizes.trans_buckets == bank && e.data != 0 &&
+               !have_bucket) begin
         bucket = e;
         have_bucket = 1;
       end

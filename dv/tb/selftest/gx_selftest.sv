@@ -161,11 +161,11 @@ module gx_selftest;
       check(accepted, $sformatf("full-size set, %s build: %s", small_build ? "small" : "large", err
             ));
       $display(
-          "full-size %s build: %0d queries, %0d states (%0d even, %0d odd), %0d symbols, %0d predicates, %0d transitions, longest chain %0d, %0d entries",
+          "full-size %s build: %0d queries, %0d states, %0d symbols, %0d predicates, %0d transitions, longest chain %0d, %0d entries",
           small_build ? "small" : "large", queries.size(), compiler.by_number.size(),
-          compiler.even_states, compiler.odd_states, compiler.symbol_names.size(),
-          compiler.pred_symbol.size(), compiler.transition_count, compiler.longest_chain,
-          compiler.entries.size());
+          compiler.symbol_names.size(), compiler.pred_symbol.size(), compiler.transition_count,
+          compiler.longest_chain, compiler.entries.size());
+      $display("full-size %s build: %s", small_build ? "small" : "large", compiler.bank_summary());
       compare_set(small_build, $sformatf("payment %s", small_build ? "small" : "large"), queries,
                   docs, compared, skipped);
     end
