@@ -392,6 +392,14 @@ class gx_compiler extends gx_active_counter;
     return count;
   endfunction
 
+  // Name tests of a node and of its nearest element step above, which states reached on the
+  // same element often share
+  function string pair_name(gx_trie_node n);
+    gx_trie_node up = n.parent;
+    while (up != null && up.is_desc) up = up.parent;
+    return {n.test, "/", up != null ? up.test : ""};
+  endfunction
+
   // The state whose step reaches this node: the parent, or the owner of a descendant parent
   function gx_trie_node step_owner(gx_trie_node n);
     if (n.parent == null) return null;
@@ -412,6 +420,7 @@ class gx_compiler extends gx_active_counter;
     int pool_end[2];
     int by_owner[int][];
     int by_test[string][];
+    int by_pair[string][];
     int load_states[];
     int load_trans[];
     err = "";
@@ -469,6 +478,10 @@ class gx_compiler extends gx_active_counter;
         by_test[n.test] = new[banks];
         for (int b = 0; b < banks; b++) by_test[n.test][b] = 0;
       end
+      if (!by_pair.exists(pair_name(n))) begin
+        by_pair[pair_name(n)] = new[banks];
+        for (int b = 0; b < banks; b++) by_pair[pair_name(n)][b] = 0;
+      end
       n.path_desc = new[banks];
       foreach (n.path_desc[b]) n.path_desc[b] = n.parent != null ? n.parent.path_desc[b] : 0;
 
@@ -477,6 +490,7 @@ class gx_compiler extends gx_active_counter;
         longint score;
         if (free_count[pool][b] == 0) continue;
         score = by_owner[group][b] + (n.is_desc ? n.path_desc[b] : 0);
+        score = score * 1024 + by_pair[pair_name(n)][b];
         score = score * 1024 + by_test[n.test][b];
         score = score * 65536 + load_trans[b] + load_states[b];
         if (best < 0 || score < best_score) begin
@@ -491,6 +505,7 @@ class gx_compiler extends gx_active_counter;
       by_number[n.number] = n;
       by_owner[group][bank]++;
       by_test[n.test][bank]++;
+      by_pair[pair_name(n)][bank]++;
       if (n.is_desc) n.path_desc[bank]++;
       load_states[bank]++;
       load_trans[bank] += own_transitions(n);

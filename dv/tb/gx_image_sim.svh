@@ -209,12 +209,61 @@ class gx_image_sim;
   int probes;
   int probe_buckets;
 
+  // Lane load of the parent sets stepped since the last clear: the largest step and its share
+  // per lane, and the sums of the busiest lane and of an even split over the lanes
+  longint lane_steps;
+  longint lane_busiest_sum;
+  longint lane_even_sum;
+  int lane_worst_excess;
+  int largest_step;
+  int largest_step_lanes[];
+
+  function void clear_lane_figures();
+    lane_steps = 0;
+    lane_busiest_sum = 0;
+    lane_even_sum = 0;
+    lane_worst_excess = 0;
+    largest_step = 0;
+    largest_step_lanes = new[banks];
+    foreach (largest_step_lanes[b]) largest_step_lanes[b] = 0;
+  endfunction
+
+  // States of a set in each lane
+  function void lane_counts(int states[$], output int per_lane[]);
+    per_lane = new[banks];
+    foreach (per_lane[b]) per_lane[b] = 0;
+    foreach (states[i]) per_lane[bank(states[i])]++;
+  endfunction
+
+  function void note_lanes(int parent[$]);
+    int per_lane[];
+    int busiest = 0;
+    int even = (parent.size() + banks - 1) / banks;
+    lane_counts(parent, per_lane);
+    foreach (per_lane[b]) if (per_lane[b] > busiest) busiest = per_lane[b];
+    lane_steps++;
+    lane_busiest_sum += busiest;
+    lane_even_sum += even;
+    if (busiest - even > lane_worst_excess) lane_worst_excess = busiest - even;
+    if (parent.size() > largest_step) begin
+      largest_step = parent.size();
+      largest_step_lanes = per_lane;
+    end
+  endfunction
+
+  function string lane_text(int per_lane[]);
+    string text = "";
+    foreach (per_lane[b]) text = {text, $sformatf("%s%0d", b ? " " : "", per_lane[b])};
+    return text;
+  endfunction
+
   function new(bit small_build);
     sizes  = new(small_build);
     reader = new();
     banks = small_build ? 2 : 8;
     home_bits = small_build ? 10 : 11;
     bank_buckets = 1 << home_bits;
+    clear_lane_figures();
   endfunction
 
   function int bank(int state);
@@ -429,6 +478,7 @@ class gx_image_sim;
     bit next[int];
     bit ok = 1;
     next_states.delete();
+    note_lanes(parent);
     foreach (parent[i]) begin
       int t = parent[i];
       bit [511:0] hdr = entry(GX_SEL_HDR, t);

@@ -74,6 +74,19 @@ module gx_selftest;
     end
   endfunction
 
+  // Lane load of every step of a corpus through a compiled image
+  function automatic void print_lanes(bit small_build, gx_compiler compiler, gx_bytes_t docs[$]);
+    gx_image_sim sim = new(small_build);
+    sim.load(compiler.entries, compiler.start_state, compiler.accept_count);
+    sim.clear_lane_figures();
+    foreach (docs[i]) void'(sim.run(docs[i]));
+    $display(
+        "lanes, %s build: largest step of %0d states holds %s per lane; busiest lane %.3f of an even split over %0d steps, worst %0d states above it",
+        small_build ? "small" : "large", sim.largest_step, sim.lane_text(sim.largest_step_lanes),
+        sim.lane_even_sum > 0 ? real'(sim.lane_busiest_sum) / real'(sim.lane_even_sum) : 0.0,
+        sim.lane_steps, sim.lane_worst_excess);
+  endfunction
+
   task automatic run_selftest();
     int unsigned seed = 1;
     int rounds = 20;
@@ -167,6 +180,38 @@ module gx_selftest;
           compiler.longest_chain, compiler.entries.size());
       $display("full-size %s build: %s", small_build ? "small" : "large", compiler.bank_summary());
       compare_set(small_build, $sformatf("payment %s", small_build ? "small" : "large"), queries,
+                  docs, compared, skipped);
+      if (accepted) print_lanes(small_build, compiler, docs);
+    end
+
+    // Compile sets that fill the state and symbol capacity: //n<i>//m<i> gives three states
+    // and four transitions a query, and every name is a symbol of its own
+    for (int b = 0; b < 2; b++) begin
+      bit small_build = b;
+      gx_compiler compiler = new(small_build);
+      gx_sizes sizes = new(small_build);
+      gx_query queries[$];
+      gx_bytes_t docs[$];
+      string err;
+      for (int i = 0; i < sizes.queries; i++) begin
+        gx_query q;
+        void'(gx_parse_query($sformatf("//n%0d//m%0d", i, i), i, q, err));
+        queries.push_back(q);
+      end
+      accepted = compiler.compile(queries, err);
+      check(accepted, $sformatf("capacity set, %s build: %s", small_build ? "small" : "large", err));
+      $display(
+          "capacity %s build: %0d queries, %0d of %0d states, %0d of %0d symbols, %0d transitions, longest chain %0d",
+          small_build ? "small" : "large", queries.size(), compiler.by_number.size(), sizes.states,
+          compiler.symbol_names.size(), sizes.syms, compiler.transition_count,
+          compiler.longest_chain);
+      $display("capacity %s build: %s", small_build ? "small" : "large", compiler.bank_summary());
+      for (int i = 0; i < 6; i++) begin
+        int k = (i * 997) % sizes.queries;
+        docs.push_back(gx_string_bytes($sformatf("<r><n%0d><x><m%0d/></x></n%0d><m%0d/></r>", k, k,
+                                                 k, (k + 1) % sizes.queries)));
+      end
+      compare_set(small_build, $sformatf("capacity %s", small_build ? "small" : "large"), queries,
                   docs, compared, skipped);
     end
 
