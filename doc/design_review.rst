@@ -2,7 +2,9 @@ Design review
 =============
 
 The plan was reviewed before any design work by reviewers who had only the
-requirements and the plan, and again later by a second reading of both. Each
+requirements and the plan, and again later by a second reading of both. The
+change to eight lanes in the large build was reviewed once more with the unit
+documents of the NFA, stack and result units (rows R16 to R19). Each
 row gives the failing case they showed, its severity, the fix now in the
 design, and the test or run that covers it. The tests are named as
 ``make test`` lists them (``dv/tests.list``), and the runs by their make
@@ -158,3 +160,44 @@ target.
        consumer to discard its partial packet
      - ``top_reset_*``, which restarts the source at a document boundary and
        discards the partial packet after each reset
+   * - R16
+     - The ending ``<RmtInf><Strd><CdtrRefInf><Ref>RF18</Ref></CdtrRefInf>``
+       ``</Strd></RmtInf></CdtTrfTxInf></PmtInf></CstmrCdtTrfInitn></Document>``
+       with an idle loop. A first child issued only after its parent's last
+       target was written and read back from the state list, about 18 cycles
+       a level, so the header left near 67 cycles after the last byte
+     - high
+     - A child takes its parent's targets from the append path through a
+       forwarding buffer, so a level costs one step pipeline
+     - ``top_cases_large`` (cases ``r16_nested_ending`` and
+       ``r16_backlog_ending``, header within 48 cycles), latency histogram of
+       ``top_payment_large``
+   * - R17
+     - An element steps 129 states and keeps 12, and its first child (bound
+       28) started from the parent's first written word and waited on the
+       parent's busiest lane, about 33 cycles
+     - medium
+     - A child starts once its parent has produced its last target, with the
+       forwarding of R16
+     - ``top_loop_review_*`` (this parent and child with the step monitor
+       compared with the counter), step check of ``top_payment_*``
+   * - R18
+     - Dedup banked like the lanes leaves the small build one bank. Three
+       parents with five marked targets each need about 15 dedup cycles, a
+       step of about 26 cycles against a bound of 19
+     - medium
+     - Dedup has as many banks as lanes, and at least two
+     - ``top_loop_review_small`` (three self-loop parents with five marked
+       targets each, step check on), ``nfa_unit_small``
+   * - R19
+     - Queries ``//a`` to ``//a`` sixteen times over, ``//a/*``, ``//c`` and
+       ``/r/b`` on ``<r>`` holding 250 nested ``<a>`` with ``<c/>`` at the
+       bottom and ``<b/>`` after the run. Each set below level 16 holds 33
+       states in five words of eight, so the state list wrapped at its old
+       size and the result missed ``//c`` or ``/r/b``
+     - high
+     - The state list holds the active-state entries over eight, plus one
+       word per nesting level and one, and the padding is part of the
+       capacity rule
+     - ``top_cases_large`` (case ``r19_segments``), ``top_loop_review_large``
+       (the same set at the active-state entries exactly and one level past)

@@ -151,6 +151,7 @@ package gx_model_pkg;
             for_small = (words[1] == "small");
           end
           "limit": doc_limit = words[1].atoi();
+          "latency": ;
           "query": begin
             gx_bytes_t bytes;
             string text = "";

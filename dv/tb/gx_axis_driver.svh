@@ -6,8 +6,17 @@ class gx_doc_item;
   string label;
   gx_bytes_t bytes;
   gx_result expected;
+  longint unsigned first_cycle;
   longint unsigned last_cycle;
   bit sent;
+
+  // Most cycles from the last beat to the result header, checked when not negative
+  int latency_limit = -1;
+
+  // Hold tvalid low for pause_cycles after the beat that carries byte pause_at
+  int pause_at = -1;
+  int pause_cycles;
+  bit paused;
 
   // Exact tkeep of every beat, tlast on the last; empty for random beats
   bit [3:0] layout[$];
@@ -24,6 +33,14 @@ class gx_axis_driver;
   int max_idle = 4;
   int zero_keep_percent = 0;
   int gap_percent = 0;
+
+  // Paced source: one beat every beat_period cycles, and a pause of pause_min to pause_max
+  // idle cycles after pause_percent of the beats. Zero period sends as fast as taken.
+  int beat_period = 0;
+  int pause_percent = 0;
+  int pause_min = 2;
+  int pause_max = 4;
+  longint unsigned pause_total;
 
   // Figures
   longint unsigned bytes_sent;
@@ -45,7 +62,15 @@ class gx_axis_driver;
     gap_percent = gaps;
   endfunction
 
+  function void set_pacing(int period, int percent, int shortest, int longest);
+    beat_period = period;
+    pause_percent = percent;
+    pause_min = shortest;
+    pause_max = longest;
+  endfunction
+
   function void clear_figures();
+    pause_total = 0;
     bytes_sent  = 0;
     first_cycle = 0;
     last_cycle  = 0;
@@ -127,9 +152,29 @@ class gx_axis_driver;
       else last = next == n && !(keep != 0 && chance(zero_keep_percent));
       beat++;
       send_beat(data, keep, last);
+      if (beat == 1) item.first_cycle = ctl.cycle;
       bytes_sent += $countones(keep);
       current_sent += $countones(keep);
       done = last || ctl.rst_n !== 1'b1;
+
+      // Pause inside the document once its byte pause_at is out
+      if (!done && !item.paused && item.pause_at >= 0 && next > item.pause_at) begin
+        item.paused = 1;
+        vif.tvalid <= 1'b0;
+        repeat (item.pause_cycles) @(posedge vif.clk);
+      end
+
+      // Pace the beats, with a pause now and then
+      if (!done && beat_period > 1) begin
+        vif.tvalid <= 1'b0;
+        repeat (beat_period - 1) @(posedge vif.clk);
+      end
+      if (!done && chance(pause_percent)) begin
+        int idle = $urandom_range(pause_max, pause_min);
+        vif.tvalid <= 1'b0;
+        repeat (idle) @(posedge vif.clk);
+        pause_total += idle;
+      end
     end
     item.last_cycle = ctl.cycle;
     item.sent = 1;
@@ -152,6 +197,10 @@ class gx_axis_driver;
         if (ctl.rst_n !== 1'b1) pending.delete();
         busy = 0;
         if (chance(gap_percent) || pending.size() == 0) vif.tvalid <= 1'b0;
+        if (beat_period > 1 && ctl.rst_n === 1'b1) begin
+          vif.tvalid <= 1'b0;
+          repeat (beat_period - 1) @(posedge vif.clk);
+        end
       end
     end
   endtask

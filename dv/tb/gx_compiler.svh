@@ -205,7 +205,12 @@ class gx_compiler extends gx_active_counter;
   int target_a[longint];
   int target_b[longint];
 
+  // How states are numbered: "spread" over the banks, "in_order" of the trie level by level,
+  // or "one_lane", where every state sits in bank 0 and the numbers between stay unused
+  string numbering = "spread";
+
   // Figures of the last compile
+  int state_count;
   int transition_count;
   int longest_chain;
   int bank_states[];
@@ -433,10 +438,12 @@ class gx_compiler extends gx_active_counter;
       foreach (n.child_order[k]) pending.push_back(n.children[n.child_order[k]]);
       if (n.desc_child != null) pending.push_back(n.desc_child);
     end
+    state_count = order.size();
     if (order.size() > sizes.states) begin
       err = $sformatf("%0d states, the build holds %0d", order.size(), sizes.states);
       return 0;
     end
+    if (numbering != "spread") return number_fixed(order, accepting, err);
 
     // Pool 1 holds the accepting states below the accept count, pool 0 the rest above it
     accept_count = accepting;
@@ -489,9 +496,8 @@ class gx_compiler extends gx_active_counter;
       for (int b = 0; b < banks; b++) begin
         longint score;
         if (free_count[pool][b] == 0) continue;
-        score = by_owner[group][b] + (n.is_desc ? n.path_desc[b] : 0);
-        score = score * 1024 + by_pair[pair_name(n)][b];
-        score = score * 1024 + by_test[n.test][b];
+        score = by_owner[group][b] + (n.is_desc ? n.path_desc[b] : 0) + by_pair[pair_name(n)][b] +
+            by_test[n.test][b];
         score = score * 65536 + load_trans[b] + load_states[b];
         if (best < 0 || score < best_score) begin
           best = b;
@@ -547,6 +553,7 @@ class gx_compiler extends gx_active_counter;
     transition_count = 0;
     foreach (by_number[s]) begin
       gx_trie_node n = by_number[s];
+      if (n == null) continue;
       n.trans_keys.delete();
       n.wild_a = 0;
       n.wild_b = 0;
@@ -554,6 +561,7 @@ class gx_compiler extends gx_active_counter;
     end
     foreach (by_number[s]) begin
       gx_trie_node n = by_number[s];
+      if (n == null) continue;
       foreach (n.child_order[k]) add_step(n, n.children[n.child_order[k]], 0);
       if (n.desc_child != null) begin
         gx_trie_node d = n.desc_child;
@@ -742,6 +750,7 @@ class gx_compiler extends gx_active_counter;
     foreach (by_number[s]) begin
       gx_trie_node node = by_number[s];
       int bank = sizes.bank_of(s);
+      if (node == null) continue;
       foreach (node.trans_keys[t]) begin
         longint key = node.trans_keys[t];
         int sym = (key >> 16) & 16'hFFFF;
@@ -806,6 +815,7 @@ class gx_compiler extends gx_active_counter;
       gx_tbl_entry_t e;
       bit named = 0;
       bit pwild = 0;
+      if (node == null) continue;
       foreach (node.trans_keys[t]) begin
         if (((node.trans_keys[t] >> 16) & 16'hFFFF) == sizes.sym_wild) pwild = 1;
         else named = 1;
@@ -823,6 +833,38 @@ class gx_compiler extends gx_active_counter;
     end
   endfunction
 
+  // Numbers in trie order, dense or every state in bank 0, accepting states first
+  function bit number_fixed(gx_trie_node order[$], int accepting, output string err);
+    int stride = numbering == "one_lane" ? sizes.nfa_banks : 1;
+    int next_accepting = 0;
+    int next_other;
+    err = "";
+    accept_count = accepting > 0 ? (accepting - 1) * stride + 1 : 0;
+    next_other = ((accept_count + stride - 1) / stride) * stride;
+    if (next_other + (order.size() - accepting - 1) * stride >= sizes.states) begin
+      err = $sformatf("%0d states numbered %0d apart pass the %0d state numbers", order.size(),
+                      stride, sizes.states);
+      return 0;
+    end
+    by_number.delete();
+    repeat (next_other + (order.size() - accepting) * stride) by_number.push_back(null);
+    foreach (order[i]) begin
+      if (order[i].query_ids.size() > 0) begin
+        order[i].number = next_accepting;
+        next_accepting += stride;
+      end else begin
+        order[i].number = next_other;
+        next_other += stride;
+      end
+      by_number[order[i].number] = order[i];
+    end
+    start_number = root.number;
+    bank_states = new[sizes.nfa_banks];
+    foreach (bank_states[b]) bank_states[b] = 0;
+    foreach (order[i]) bank_states[sizes.bank_of(order[i].number)]++;
+    return 1;
+  endfunction
+
   // Accept map and query list items
   function bit write_accept_lists(output string err);
     int item = 0;
@@ -830,9 +872,11 @@ class gx_compiler extends gx_active_counter;
     for (int s = 0; s < accept_count; s++) begin
       gx_trie_node node = by_number[s];
       longint unsigned mask[int];
-      int ids[$] = node.query_ids;
+      int ids[$];
       gx_tbl_entry_t e;
       int first = item;
+      if (node == null) continue;
+      ids = node.query_ids;
       ids.sort();
       foreach (ids[i]) begin
         if (!mask.exists(ids[i] / 64)) mask[ids[i]/64] = 0;
@@ -900,7 +944,7 @@ class gx_compiler extends gx_active_counter;
       gx_trie_node node;
       int t = parent[i];
       int targets[$];
-      if (t < 0 || t >= by_number.size()) continue;
+      if (t < 0 || t >= by_number.size() || by_number[t] == null) continue;
       node = by_number[t];
       if (node.is_desc) in_set[t] = 1;
       targets.push_back(node.desc_target);

@@ -329,7 +329,7 @@ class gx_env;
     scoreboard.set_queries(queries);
     $display(
         "[%0d] loaded %0d queries: %0d states, %0d transitions, longest chain %0d, %0d entries in %0d cycles",
-        ctl.cycle, queries.size(), compiler.by_number.size(), compiler.transition_count,
+        ctl.cycle, queries.size(), compiler.state_count, compiler.transition_count,
         compiler.longest_chain, compiler.entries.size(), ctl.cycle - began);
     $display("[%0d] %s", ctl.cycle, compiler.bank_summary());
   endtask

@@ -12,6 +12,7 @@ class gx_result_monitor;
   int backpressure_percent = 0;
 
   int packets;
+  longint unsigned last_word_cycle;
 
   function new(virtual gx_axis_out_if vif, virtual gx_ctl_if ctl, gx_scoreboard scoreboard,
                int queries);
@@ -96,6 +97,7 @@ class gx_result_monitor;
       held_last = vif.tlast;
 
       if (vif.tvalid === 1'b1 && vif.tready === 1'b1) begin
+        last_word_cycle = ctl.cycle;
         if (words.size() == 0) header_cycle = ctl.cycle;
         words.push_back(vif.tdata);
         if (vif.tlast === 1'b1) begin

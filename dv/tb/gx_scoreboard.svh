@@ -29,6 +29,7 @@ class gx_scoreboard;
   int latency_count[int];
   int worst_latency;
   gx_doc_item worst_item;
+  int latency_checked;
   longint unsigned match_count;
   longint unsigned match_bytes;
 
@@ -127,6 +128,16 @@ class gx_scoreboard;
 
     if (item.sent) begin
       latency = header_cycle - item.last_cycle;
+      if (item.latency_limit >= 0) begin
+        latency_checked++;
+        if (latency > item.latency_limit)
+          note_failure($sformatf(
+                       "document %0d %s: header %0d cycles after its last input beat, limit %0d",
+                       item.index, item.label, latency, item.latency_limit));
+        else
+          $display("latency: document %0d %s, header %0d cycles after its last input beat (limit %0d)",
+                   item.index, item.label, latency, item.latency_limit);
+      end
       if (!latency_count.exists(latency)) latency_count[latency] = 0;
       latency_count[latency]++;
       if (latency > worst_latency) begin

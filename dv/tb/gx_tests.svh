@@ -51,6 +51,8 @@ class gx_tests;
       "cases": cases();
       "corner_split", "corner_deep", "limit_active", "doclimit_full", "dedup_wrap", "pred_random", "table_fault": gx_corner_tests::start(env, name);
       "drain", "reset", "random_init", "counters", "seq_wrap", "axil_bp": gx_tests_ctl::dispatch(env, name);
+      "loop_lanes", "loop_overlap", "loop_exception", "loop_end", "loop_reset", "loop_review", "ingress_drain", "ingress_rate", "ingress_gap":
+      gx_loop_tests::dispatch(env, name);
       default: env.scoreboard.note_failure($sformatf("no test named %s", name));
     endcase
     env.finish();
@@ -290,8 +292,13 @@ class gx_tests;
       longint steps = 0;
       longint states = 0;
       int largest_set = 0;
+      int banks = env.sizes.nfa_banks;
+      int wide_steps = 0;
+      real share_sum = 0.0;
+      real worst_share = 0.0;
       env.image.probes = 0;
       env.image.probe_buckets = 0;
+      env.image.clear_lane_figures();
       foreach (size_count[b]) size_count[b] = 0;
       foreach (docs[d]) begin
         gx_tag_event tags[$];
@@ -314,6 +321,17 @@ class gx_tests;
             void'(env.image.step(
                 open_sets[$].states, env.image.resolve(tags[i].name), satisfied, next.states
             ));
+            // Share of the busiest lane in steps of at least one state a lane
+            if (parent_size >= banks) begin
+              int per_lane[];
+              int busiest = 0;
+              env.image.lane_counts(open_sets[$].states, per_lane);
+              foreach (per_lane[b]) if (per_lane[b] > busiest) busiest = per_lane[b];
+              wide_steps++;
+              share_sum += real'(busiest) / real'(parent_size);
+              if (real'(busiest) / real'(parent_size) > worst_share)
+                worst_share = real'(busiest) / real'(parent_size);
+            end
             while (bucket < 7 && parent_size >= (2 << bucket)) bucket++;
             size_count[bucket]++;
             steps++;
@@ -328,6 +346,13 @@ class gx_tests;
       foreach (size_count[b])
       if (size_count[b] > 0)
         $display("  active set of %s states: %0d steps", size_label[b], size_count[b]);
+      $display("lanes: largest step of %0d states holds %s in the %0d lanes",
+               env.image.largest_step, env.image.lane_text(env.image.largest_step_lanes), banks);
+      $display(
+          "lanes: %0d steps of %0d states or more, busiest lane share %.3f on average and %.3f at worst (even split %.3f); busiest lane %.3f of an even split over all steps",
+          wide_steps, banks, wide_steps > 0 ? share_sum / wide_steps : 0.0, worst_share,
+          1.0 / banks, env.image.lane_even_sum > 0 ?
+              real'(env.image.lane_busiest_sum) / real'(env.image.lane_even_sum) : 0.0);
       $display(
           "lookups: %0d probes and %0d buckets over %0d active states, %.3f probes and %.3f buckets per state",
           env.image.probes, env.image.probe_buckets, states,
@@ -541,7 +566,8 @@ class gx_tests;
     gx_result want;
     bit for_this_build;
     gx_doc_item item;
-    parse_case(file, queries, set_text, limit, doc, want, for_this_build);
+    int latency;
+    parse_case(file, queries, set_text, limit, doc, want, for_this_build, latency);
     ran = for_this_build;
     if (!for_this_build) return;
 
@@ -557,7 +583,14 @@ class gx_tests;
       env.set_doc_limit(limit);
       env.enable();
     end
+    // A latency case runs alone, with nothing queued ahead and no output backpressure
+    if (latency >= 0) begin
+      env.wait_results();
+      env.monitor.backpressure_percent = 0;
+    end
     item = env.send(doc, file);
+    item.latency_limit = latency;
+    if (latency >= 0) env.wait_results();
     if (!item.expected.same_as(want))
       env.scoreboard.note_failure(
           $sformatf(
@@ -567,7 +600,7 @@ class gx_tests;
 
   function void parse_case(string file, output gx_query queries[$], output string set_text,
                            output int limit, output gx_bytes_t doc, output gx_result want,
-                           output bit for_this_build);
+                           output bit for_this_build, output int latency);
     int fd = $fopen(file, "r");
     string line;
     bit have_expect = 0;
@@ -575,6 +608,7 @@ class gx_tests;
     doc.delete();
     set_text = "";
     limit = 16777216;
+    latency = -1;
     want = new();
     for_this_build = 1;
     if (fd == 0) $fatal(1, "cannot open %s", file);
@@ -593,6 +627,7 @@ class gx_tests;
         "build":
         for_this_build = words.size() > 1 && words[1] == (env.small_build ? "small" : "large");
         "limit": limit = words[1].atoi();
+        "latency": latency = words[1].atoi();
         "query": begin
           gx_query q;
           string   err;

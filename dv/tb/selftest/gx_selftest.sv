@@ -175,13 +175,48 @@ module gx_selftest;
             ));
       $display(
           "full-size %s build: %0d queries, %0d states, %0d symbols, %0d predicates, %0d transitions, longest chain %0d, %0d entries",
-          small_build ? "small" : "large", queries.size(), compiler.by_number.size(),
+          small_build ? "small" : "large", queries.size(), compiler.state_count,
           compiler.symbol_names.size(), compiler.pred_symbol.size(), compiler.transition_count,
           compiler.longest_chain, compiler.entries.size());
       $display("full-size %s build: %s", small_build ? "small" : "large", compiler.bank_summary());
       compare_set(small_build, $sformatf("payment %s", small_build ? "small" : "large"), queries,
                   docs, compared, skipped);
       if (accepted) print_lanes(small_build, compiler, docs);
+    end
+
+    // Spread a chain of descendant states, which one step holds all at once, over the banks
+    for (int b = 0; b < 2; b++) begin
+      bit small_build = b;
+      int k = small_build ? 40 : 120;
+      gx_compiler compiler = new(small_build);
+      gx_image_sim sim = new(small_build);
+      gx_query queries[$];
+      string paths[$];
+      string text = "<r>";
+      string err;
+      int busiest = 0;
+      int even;
+      for (int i = 0; i < k; i++) begin
+        paths.push_back($sformatf("//t%0d//c", i));
+        text = {text, $sformatf("<t%0d>", i)};
+      end
+      text = {text, "<c/>"};
+      for (int i = k - 1; i >= 0; i--) text = {text, $sformatf("</t%0d>", i)};
+      text = {text, "</r>"};
+      parse_set(paths, queries);
+      accepted = compiler.compile(queries, err);
+      check(accepted, $sformatf("chain set: %s", err));
+      sim.load(compiler.entries, compiler.start_state, compiler.accept_count);
+      sim.clear_lane_figures();
+      void'(sim.run(gx_string_bytes(text)));
+      foreach (sim.largest_step_lanes[l])
+        if (sim.largest_step_lanes[l] > busiest) busiest = sim.largest_step_lanes[l];
+      even = (sim.largest_step + sim.banks - 1) / sim.banks;
+      $display("lanes, chain of %0d in the %s build: largest step of %0d states holds %s per lane",
+               k, small_build ? "small" : "large", sim.largest_step,
+               sim.lane_text(sim.largest_step_lanes));
+      check(busiest <= even + 2, $sformatf(
+            "chain of %0d: busiest lane %0d, an even split gives %0d", k, busiest, even));
     end
 
     // Compile sets that fill the state and symbol capacity: //n<i>//m<i> gives three states
@@ -202,7 +237,7 @@ module gx_selftest;
       check(accepted, $sformatf("capacity set, %s build: %s", small_build ? "small" : "large", err));
       $display(
           "capacity %s build: %0d queries, %0d of %0d states, %0d of %0d symbols, %0d transitions, longest chain %0d",
-          small_build ? "small" : "large", queries.size(), compiler.by_number.size(), sizes.states,
+          small_build ? "small" : "large", queries.size(), compiler.state_count, sizes.states,
           compiler.symbol_names.size(), sizes.syms, compiler.transition_count,
           compiler.longest_chain);
       $display("capacity %s build: %s", small_build ? "small" : "large", compiler.bank_summary());

@@ -92,3 +92,21 @@ case('s1_credit_leak_dupattr','Start tags after a repeated attribute',q,[('doc',
 case('s1_credit_leak_cdata','<x inside CDATA and comments starts no element',q,[('doc',b'<a><![CDATA['),('rep',40,b'<x'),('doc',b']]><!--'),('rep',40,b'<x '),('doc',b'--><c/></a>')],'OK 0 1')
 case('s1_credit_leak_pi','<x inside a processing instruction starts no element',q,[('doc',b'<a><?pi '),('rep',40,b'<x'),('doc',b'?>'),('rep',20,b'<c/>'),('doc',b'</a>')],'OK 0 1')
 case('s1_credit_leak_z_last','A good document after every credit test',q,[('doc',b'<a><x/>'),('rep',30,b'<c></c>'),('doc',b'</a>')],'OK 0 1 2')
+# R16
+q=['/Document/CstmrCdtTrfInitn/PmtInf/CdtTrfTxInf/RmtInf/Strd/CdtrRefInf/Ref','//Ref','//Strd//Ref',
+   '//CdtTrfTxInf//*','/Document//RmtInf','//CdtrRefInf/Ref','//PmtInf//Ref','/Document/CstmrCdtTrfInitn/PmtInf/PmtInfId']
+head=(b'<Document><CstmrCdtTrfInitn><PmtInf><PmtInfId>P1</PmtInfId><CdtTrfTxInf><Amt Ccy="EUR">1.00</Amt>')
+tail=(b'<RmtInf><Strd><CdtrRefInf><Ref>RF18</Ref></CdtrRefInf></Strd></RmtInf>'
+      b'</CdtTrfTxInf></PmtInf></CstmrCdtTrfInitn></Document>')
+case('r16_nested_ending','Four nested start tags in the last bytes of a credit transfer, header within 48 cycles',
+     q,[('doc',head+tail)],'OK 0 1 2 3 4 5 6 7',build='large',latency=48)
+q=["/r[@a%d='1']//c"%j for j in range(20)]+["/*[@a%d='1']/c"%j for j in range(20)]+['//p/q','/r/p/q']
+root=b'<r'+b''.join(b" a%d='1'"%j for j in range(20))+b'>'
+case('r16_backlog_ending','A two-level ending after 200 start tags of 42 parent states each, header within 48 cycles',
+     q,[('doc',root),('rep',200,b'<c/>'),('doc',b'<p><q/></p></r>')],'OK '+' '.join(str(i) for i in range(42)),
+     build='large',latency=48)
+# R19
+q=['//a'*k for k in range(1,17)]+['//a/*','//c','/r/b']
+case('r19_segments','Sixteen //a steps over 250 nested a: segments of 33 states below level 16 stay within the entries',
+     q,[('doc',b'<r>'),('rep',250,b'<a>'),('doc',b'<c/>'),('rep',250,b'</a>'),('doc',b'<b/></r>')],
+     'OK '+' '.join(str(i) for i in range(19)),build='large')
