@@ -139,11 +139,102 @@ Tests
        and a random start state
    * - ``counters``, ``seq_wrap``, ``axil_bp``
      - Event counters, the wrap of ``SEQ`` and AXI4-Lite timing
+   * - ``loop_lanes``
+     - A step of many states all in one lane, then the same step split
+       evenly over the lanes, with the step monitor compared with the counter
+   * - ``loop_overlap``
+     - ACTIVE and TABLE raised on one start tag between sibling steps, each
+       followed by a checked document
+   * - ``loop_exception``
+     - Lexer violations arriving behind eight queued large steps
+   * - ``loop_end``, ``loop_reset``
+     - A document that ends four bytes after a large step, and reset during
+       a large step followed by a checked document
+   * - ``loop_review``
+     - Review cases R17 to R19 (see below)
+   * - ``ingress_drain``, ``ingress_rate``, ``ingress_gap``
+     - ``DRAIN`` set while the source pauses inside a document and while
+       results are owed, a paced source with short pauses, and the gap
+       between back-to-back short documents
 
 The case files in ``dv/tests/cases`` each hold one query set, one document and
 the result the specification gives. Their format is described in the
 ``README.rst`` of that folder, and the generated ones are written by the
 scripts in ``dv/tests/gen``.
+
+Tables and lanes
+----------------
+
+The compiler numbers the states with the accepting states first, below
+``ACCEPT_COUNT``. Each state goes to the NFA bank (state number modulo
+``CAP_NFA_BANKS``) that holds the fewest of the states it is likely to be
+active with: the other states reached by the same parent's step, the
+descendant states above it, and the states with the same name test and the
+same test one step up. Ties go to the bank with the fewest states and
+transitions. Transitions are placed by linear probing from the home bucket,
+wrapping inside the state's bank, and a set that needs more than the chain
+limit of 64 buckets, or leaves a run of 64 overflow bits, is refused with a
+placement-failure message instead of a partial image. A test can also ask for
+the states in trie order (``in_order``) or all in bank 0 (``one_lane``, with
+the numbers between them unused).
+
+The image simulator reads the image back through the specification's
+addressing, its own bank and home-bucket arithmetic included, and records the
+lane load of every step it runs: the states of the parent set in each lane,
+the largest step, and the busiest lane against an even split. ``tb_selftest``
+prints these figures for the payment sets and for a chain of descendant
+states, and fails when that chain's busiest lane holds more than two states
+above an even split.
+
+Latency and step checks
+-----------------------
+
+The scoreboard measures every document from the handshake of its ``tlast``
+beat to the handshake of its result header. A case file can set a limit with
+a ``latency`` line, and the case then runs alone with no output backpressure.
+The ``r16_*`` cases use 48 cycles in the large build.
+
+The ``loop_*`` tests compare the parent set size that the design's step
+monitor reports for every start tag with the compiler's counter, and fail when
+any step takes longer than its parent set size plus 16 cycles. When the step
+monitor is not connected the tests say so and check results only.
+
+The review cases are covered as follows:
+
+* R16: ``r16_nested_ending`` (the credit transfer ending) and
+  ``r16_backlog_ending`` (a two-level ending after 200 start tags of 42 parent
+  states each) with the 48-cycle limit, in the large build.
+* R17: an element whose parent set holds 129 states and whose next set keeps
+  12, then its first child, in ``loop_review``.
+* R18: three self-loop parents with five marked targets each on one start
+  tag, in ``loop_review``, with the small build's bound of 19 cycles.
+* R19: ``r19_segments`` (sixteen ``//a`` steps over 250 nested ``a``, whose
+  OK result must include ``//c`` and ``/r/b``), and in ``loop_review`` the same
+  set with a longer ``//a`` chain at the active-state entries exactly and one
+  level past them. The test prints how many sets are padded and how many
+  words of eight states they take.
+
+Ingress and drain
+-----------------
+
+``ingress_drain`` sets ``DRAIN`` while the source holds ``tvalid`` low for 300
+cycles inside a document, and checks that the document is taken to its end,
+that the next document is held, and that ``DRAINED`` is set once the result
+has left. It then sets ``DRAIN`` right after the last of four slow documents
+and reads ``STATUS`` back to back. No read may show ``DRAINED`` before the last
+result word, and the first one that does must complete within 8 cycles of
+that word.
+
+``ingress_rate`` sends payment documents as whole beats, one every four
+cycles in the small build and one a cycle in the large build, with a pause of
+2 to 4 idle cycles after a fifth of the beats. It reports the input bytes per
+cycle outside the pauses, which must be at least 0.9 in the small build. The
+large build's figure is reported only.
+
+``ingress_gap`` sends 64 short documents that each end on a full beat, with a
+continuous source, and reports the cycles from each ``tlast`` handshake to the
+next document's first beat. More than one cycle (large) or four (small, one
+byte a cycle) fails.
 
 Measuring the targets
 ---------------------
@@ -185,6 +276,9 @@ The test prints these lines, which you can quote:
      - Histogram in steps of 8 cycles, and the worst document
    * - ``progress:``
      - Steps that took longer than their active-state count plus 16 cycles
+   * - ``lanes:``
+     - The lanes of the largest step, and the busiest lane's share of every
+       step of at least one state a lane
 
 The active-set and lookup figures come from running each document through
 the loaded image with the image simulator, so they follow the specification's

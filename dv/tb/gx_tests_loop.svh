@@ -626,31 +626,34 @@ class gx_loop_tests;
     progress_line("heavy fan-out dedup");
   endtask
 
-  // The segment case's query set at the active-state entries exactly, with padded words
+  // The segment case's query set at the active-state entries exactly, with padded words. Its
+  // sets stop at 33 states, which 253 levels cannot bring to the entries, so the //a chain is
+  // lengthened until a run of a and then of u fills them exactly
   task segments_at_capacity();
-    string paths[$];
     gx_query queries[$];
     int capacity = env.sizes.active;
     int depth = env.sizes.depth;
     int run_a = -1;
     int run_u = -1;
-    for (int k = 1; k <= 16; k++) begin
-      string p = "";
-      repeat (k) p = {p, "//a"};
-      paths.push_back(p);
-    end
-    paths.push_back("//a/*");
-    paths.push_back("//c");
-    paths.push_back("/r/b");
-    parse_set(paths, queries);
-    load(queries, "spread");
-
-    // Find a run of a and then of u whose sets add up to the entries exactly
-    begin
+    int chain = 16;
+    string err;
+    for (chain = 16; chain <= 32 && run_a < 0; chain += 4) begin
+      string paths[$];
       string none[$];
       int parent[$];
       int next[$];
       int used = 1;
+      for (int k = 1; k <= chain; k++) begin
+        string p;
+        p = "";
+        repeat (k) p = {p, "//a"};
+        paths.push_back(p);
+      end
+      paths.push_back("//a/*");
+      paths.push_back("//c");
+      paths.push_back("/r/b");
+      parse_set(paths, queries);
+      if (!env.compiler.compile(queries, err)) $fatal(1, "segment set refused: %s", err);
       parent.push_back(env.compiler.start_state());
       env.compiler.next_set(parent, "r", none, none, 0, next);
       used += next.size();
@@ -668,7 +671,7 @@ class gx_loop_tests;
           env.compiler.next_set(tail, "u", none, none, 0, next);
           tail_used += next.size();
           tail = next;
-          if (tail_used == capacity && a >= 16) begin
+          if (tail_used == capacity && a >= chain) begin
             run_a = a;
             run_u = u;
             break;
@@ -676,11 +679,13 @@ class gx_loop_tests;
           if (tail_used > capacity) break;
         end
       end
+      if (run_a < 0) $display("segments: a chain of %0d //a steps cannot fill the entries exactly", chain);
     end
     if (run_a < 0) begin
       fail("no run of a and u fills the entries exactly");
       return;
     end
+    load(queries, "spread");
 
     // Count the padded words of the open sets at that point
     begin
@@ -707,8 +712,9 @@ class gx_loop_tests;
         end
       end
       $display(
-          "segments: %0d a and %0d u fill the %0d entries exactly, %0d of %0d sets padded, %0d words of %0d states against %0d entries",
-          run_a, run_u, capacity, padded, names.size(), words, env.sizes.word_states, capacity);
+          "segments: a chain of %0d //a steps, %0d a and %0d u fill the %0d entries exactly; %0d of %0d sets padded, %0d words of %0d states, %0d without the padding",
+          chain - 4, run_a, run_u, capacity, padded, names.size(), words, env.sizes.word_states,
+          capacity / env.sizes.word_states);
       begin
         gx_doc_item item;
         item = env.send(gx_string_bytes({open_text, "<c/>", close_text}),
@@ -717,7 +723,7 @@ class gx_loop_tests;
         item = env.send(gx_string_bytes({open_text, "<u></u>", close_text}),
                         "segment set one level past the entries");
         want_status(item, GX_OVERFLOW, 5);
-        item = env.send(gx_string_bytes({open_text, "<c/>", close_text, ""}),
+        item = env.send(gx_string_bytes({open_text, "<c/>", close_text}),
                         "segment set exactly, again");
         want_status(item, GX_OK, 0);
       end
