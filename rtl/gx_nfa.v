@@ -194,6 +194,8 @@ module gx_nfa (
   reg gx_nfa_fr_drop_q;
   reg [OWE_W-1:0] gx_nfa_ends_owed_q;
   reg [OWE_W-1:0] gx_nfa_commits_owed_q;
+  reg gx_nfa_pre_read_q;
+  wire gx_nfa_commit_out;
   reg [NSTEP-1:0] gx_nfa_pb_busy_q;
   reg [5:0] gx_nfa_pb_count_q[0:NSTEP-1];
   reg [NPRED*GX_PRED_W-1:0] gx_nfa_pb_ids_q[0:NSTEP-1];
@@ -231,10 +233,16 @@ module gx_nfa (
   // A step launches only while the stack takes operations, because one that starts behind a
   // stalled back would only carry that stall in its own time
   wire gx_nfa_back_stalled = gx_nfa_op_valid && !gx_stk_op_ready;
-  wire gx_nfa_launch = gx_nfa_ev_start && !gx_nfa_fr_drop_q && !gx_nfa_is_active_q &&
-      !gx_nfa_pb_busy_q[gx_nfa_fr_s] && gx_nfa_bq_room && !gx_nfa_parent_open &&
-      !gx_nfa_back_stalled;
-  wire gx_nfa_fr_dropped_start = gx_nfa_ev_start && gx_nfa_fr_drop_q;
+  wire gx_nfa_launch = gx_nfa_ev_start && (!gx_nfa_fr_drop_q || gx_nfa_pre_read_q) &&
+      !gx_nfa_is_active_q && !gx_nfa_pb_busy_q[gx_nfa_fr_s] && gx_nfa_bq_room &&
+      !gx_nfa_parent_open && !gx_nfa_back_stalled;
+  wire gx_nfa_fr_dropped_start = gx_nfa_ev_start && gx_nfa_fr_drop_q && !gx_nfa_pre_read_q;
+
+  // While a first child waits for its parent's commit, ask the stack for the parent words
+  // already, so that they wait at the stack's output when the child launches. A child whose
+  // read has gone out launches even if its document fails meanwhile, so the read is drained.
+  wire gx_nfa_pre_read = gx_nfa_ev_start && !gx_nfa_fr_drop_q && !gx_nfa_is_active_q &&
+      gx_nfa_parent_open && !gx_nfa_pre_read_q && !gx_nfa_rd_req;
   wire gx_nfa_ev_other = gx_nfa_ev_valid && (gx_nfa_ev_kind == GX_TE_END ||
       gx_nfa_ev_kind == GX_TE_DOC_END || gx_nfa_ev_kind == GX_TE_EXC);
   wire gx_nfa_ev_other_drop = gx_nfa_fr_drop_q && gx_nfa_ev_kind != GX_TE_DOC_END;
@@ -400,6 +408,7 @@ module gx_nfa (
       .gx_nfa_fail_now   (gx_nfa_fail_now),
       .gx_nfa_doc_done   (gx_nfa_doc_done),
       .gx_nfa_start_drop (gx_nfa_fr_dropped_start),
+      .gx_nfa_commit_sent(gx_nfa_commit_out),
       .gx_nfa_credit_ret (gx_nfa_credit_ret),
       .gx_nfa_table_fault(gx_nfa_table_fault),
       .gx_nfa_busy       (gx_nfa_col_busy)
@@ -421,6 +430,17 @@ module gx_nfa (
     for (i = 0; i < SPW; i = i + 1) begin
       gx_nfa_pc_mask[i] = gx_nfa_pc_word[i*(GX_STATE_W+1)];
       gx_nfa_pc_states[i*GX_STATE_W+:GX_STATE_W] = gx_nfa_pc_word[i*(GX_STATE_W+1)+1+:GX_STATE_W];
+    end
+  end
+
+  // First cached word, which a launch loads at once
+  reg [SPW-1:0] gx_nfa_pc_mask0;
+  reg [SPW*GX_STATE_W-1:0] gx_nfa_pc_states0;
+  always @* begin
+    for (i = 0; i < SPW; i = i + 1) begin
+      gx_nfa_pc_mask0[i] = gx_nfa_pc_words_q[0][i*(GX_STATE_W+1)];
+      gx_nfa_pc_states0[i*GX_STATE_W+:GX_STATE_W] =
+          gx_nfa_pc_words_q[0][i*(GX_STATE_W+1)+1+:GX_STATE_W];
     end
   end
 
@@ -454,7 +474,7 @@ module gx_nfa (
           end
         end
       end
-      if (gx_nfa_launch) gx_nfa_pc_idx_q <= {PC_IW{1'b0}};
+      if (gx_nfa_launch) gx_nfa_pc_idx_q <= {{(PC_IW - 1) {1'b0}}, 1'b1};
       else if (gx_nfa_pc_load) gx_nfa_pc_idx_q <= gx_nfa_pc_idx_q + 1'b1;
     end
   end
@@ -465,7 +485,6 @@ module gx_nfa (
   end
 
   // Front and issue registers
-  wire gx_nfa_commit_out = gx_nfa_op_valid && gx_stk_op_ready && gx_nfa_op_commit;
   wire gx_nfa_commit_in = gx_nfa_launch && !gx_nfa_ev_empty;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -476,6 +495,7 @@ module gx_nfa (
       gx_nfa_fr_drop_q <= 1'b0;
       gx_nfa_ends_owed_q <= {OWE_W{1'b0}};
       gx_nfa_commits_owed_q <= {OWE_W{1'b0}};
+      gx_nfa_pre_read_q <= 1'b0;
       gx_nfa_pb_busy_q <= {NSTEP{1'b0}};
       for (l = 0; l < NSTEP; l = l + 1) gx_nfa_pb_count_q[l] <= 6'd0;
       gx_nfa_is_done_q <= {NSTEP{1'b0}};
@@ -507,8 +527,18 @@ module gx_nfa (
       if (gx_nfa_pred_write)
         gx_nfa_pb_count_q[gx_nfa_fr_s] <= gx_nfa_pb_count_q[gx_nfa_fr_s] + 1'b1;
 
+      // Read a first child's parent ahead of its launch
+      if (gx_nfa_pre_read) begin
+        gx_nfa_pre_read_q <= 1'b1;
+        gx_nfa_rd_req <= 1'b1;
+        gx_nfa_rd_depth <= gx_nfa_fr_depth_q;
+        gx_nfa_rd_live <= gx_nfa_fr_newest_q;
+        gx_nfa_rd_seq <= gx_nfa_fr_seq_q;
+      end
+
       // Launch a step
       if (gx_nfa_launch) begin
+        gx_nfa_pre_read_q <= 1'b0;
         gx_nfa_pb_busy_q[gx_nfa_fr_s] <= 1'b1;
         gx_nfa_fr_step_q <= gx_nfa_fr_s + 1'b1;
         gx_nfa_is_active_q <= 1'b1;
@@ -523,11 +553,14 @@ module gx_nfa (
         end else if (gx_nfa_pc_hit) begin
           gx_nfa_is_stk_q <= 1'b0;
           gx_nfa_is_pc_q <= 1'b1;
-          gx_nfa_is_wvalid_q <= 1'b0;
+          gx_nfa_is_wvalid_q <= 1'b1;
+          gx_nfa_is_mask_q <= gx_nfa_pc_mask0;
+          gx_nfa_is_states_q <= gx_nfa_pc_states0;
+          gx_nfa_is_last_q <= gx_nfa_pc_count_q == {{PC_IW{1'b0}}, 1'b1};
         end else begin
           gx_nfa_is_stk_q <= 1'b1;
           gx_nfa_is_wvalid_q <= 1'b0;
-          gx_nfa_rd_req <= 1'b1;
+          gx_nfa_rd_req <= !gx_nfa_pre_read_q;
           gx_nfa_rd_depth <= gx_nfa_fr_depth_q;
           gx_nfa_rd_live <= gx_nfa_fr_newest_q;
           gx_nfa_rd_seq <= gx_nfa_fr_seq_q;
@@ -592,10 +625,8 @@ module gx_nfa (
       {{(GX_TBL_ADDR_W - GX_TBKT_W) {1'b0}}, gx_csr_tbl_addr[GX_TBKT_W-1:0]} :
       (gx_csr_tbl_addr >> GX_NBANK_W);
   wire [GX_NBANK_W-1:0] gx_nfa_tb_lane = gx_nfa_tb_bank & BANK_LANE_MASK;
-  // A lane of the large build owns one bank, so only the small build reads this
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [GX_NBANK_W-1:0] gx_nfa_tb_lbank = gx_nfa_tb_bank >> LANE_W;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // A lane of the large build owns one bank, and the small build's lane two
+  wire gx_nfa_tb_lbank = (BANKS == 2) ? gx_nfa_tb_bank[LANE_W%GX_NBANK_W] : 1'b0;
 
   // Select the read data of the accessed lane
   reg [GX_TBUCKET_W-1:0] gx_nfa_lt_pick;
@@ -626,7 +657,7 @@ module gx_nfa (
             gx_nfa_lt_we <= gx_csr_tbl_we;
             gx_nfa_lt_trans <= gx_nfa_tb_trans;
             gx_nfa_lt_lane <= gx_nfa_tb_lane;
-            gx_nfa_lt_bank <= gx_nfa_tb_lbank[0];
+            gx_nfa_lt_bank <= gx_nfa_tb_lbank;
             gx_nfa_lt_row <= gx_nfa_tb_row;
           end
         end

@@ -38,6 +38,7 @@ module gx_nfa_col (
     gx_nfa_fail_now,
     gx_nfa_doc_done,
     gx_nfa_start_drop,
+    gx_nfa_commit_sent,
     gx_nfa_credit_ret,
     gx_nfa_table_fault,
     gx_nfa_busy
@@ -111,6 +112,7 @@ module gx_nfa_col (
   output wire gx_nfa_fail_now;
   output wire gx_nfa_doc_done;
   input wire gx_nfa_start_drop;
+  output wire gx_nfa_commit_sent;
   output reg gx_nfa_credit_ret;
   output reg gx_nfa_table_fault;
   output wire gx_nfa_busy;
@@ -312,6 +314,7 @@ module gx_nfa_col (
   wire gx_nfa_cmd_end = gx_nfa_cmd_valid_q && gx_nfa_cmd_kind[1] && gx_nfa_aq_room &&
       gx_nfa_op_free && !gx_nfa_end_wait_q && (gx_nfa_cmd_kind == BQ_DOC_END || gx_nfa_oc_none);
   assign gx_nfa_cmd_done = gx_nfa_step_close || gx_nfa_cmd_pop || gx_nfa_cmd_end;
+  assign gx_nfa_commit_sent = gx_nfa_step_close && !gx_nfa_cmd_empty;
   wire gx_nfa_picked = gx_nfa_col_mask != {SPW{1'b0}};
   wire gx_nfa_op_load = (!gx_nfa_cmd_empty && gx_nfa_cmd_step &&
       (gx_nfa_picked || gx_nfa_step_begin || gx_nfa_step_close)) || gx_nfa_cmd_pop || gx_nfa_cmd_end;

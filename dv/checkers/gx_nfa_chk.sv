@@ -302,6 +302,12 @@ module gx_nfa_chk #(
   int unsigned doc_fifo[$];
   int unsigned probe_fifo[$];
   int unsigned front_doc;
+  longint launch_q[0:NSTEP-1];
+  longint launch_fifo[$];
+  longint finish_fifo[$];
+  longint close_fifo[$];
+  bit trace_steps;
+  initial trace_steps = $test$plusargs("gx_nfa_trace_steps");
 
   // Results of the last resolved step, read by testbenches
   reg step_done_q;
@@ -367,6 +373,7 @@ module gx_nfa_chk #(
       int unsigned took;
       int slack;
       int unsigned id;
+      int unsigned docn;
       cycle <= cycle + 1;
       step_done_q <= 1'b0;
       for (int s = 0; s < NSTEP; s++) begin
@@ -383,6 +390,7 @@ module gx_nfa_chk #(
         count_q[id] <= 0;
         probes_q[id] <= 0;
         doc_q[id] <= front_doc;
+        launch_q[id] <= cycle;
       end
       if (gx_nfa_is_take) begin
         id = gx_nfa_is_step_q;
@@ -395,6 +403,9 @@ module gx_nfa_chk #(
         count_fifo.push_back(count_q[id]);
         doc_fifo.push_back(doc_q[id]);
         probe_fifo.push_back(probes_q[id] + probe_add[id]);
+        launch_fifo.push_back(launch_q[id]);
+        finish_fifo.push_back(finish_q[id]);
+        close_fifo.push_back(cycle);
       end
       if (gx_nfa_resolve) begin
         if (count_fifo.size() == 0) begin
@@ -406,13 +417,21 @@ module gx_nfa_chk #(
           took = int'(cycle - started);
           slack = int'(parents) + BOUND - int'(took);
           step_done_q <= 1'b1;
-          step_doc_q <= doc_fifo.pop_front();
+          docn = doc_fifo.pop_front();
+          step_doc_q <= docn;
           step_cycles_q <= took;
           step_states_q <= parents;
           step_probes_q <= probes;
           step_set_q <= gx_nfa_oc_commit ? gx_nfa_set_size : 0;
           steps_done_q <= steps_done_q + 1;
           if (slack < 0) steps_late_q <= steps_late_q + 1;
+          if (trace_steps)
+            $display("gx_nfa step: doc %0d parents %0d probes %0d launch %0d start %0d finish %0d close %0d resolve %0d took %0d slack %0d",
+                     docn, parents, probes, launch_fifo[0], started, finish_fifo[0],
+                     close_fifo[0], cycle, took, slack);
+          void'(launch_fifo.pop_front());
+          void'(finish_fifo.pop_front());
+          void'(close_fifo.pop_front());
           if (slack < worst_slack_q) worst_slack_q <= slack;
         end
       end
