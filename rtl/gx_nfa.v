@@ -323,7 +323,11 @@ module gx_nfa (
   wire [GX_LANES-1:0] gx_nfa_lane_fault;
   wire [GX_LANES-1:0] gx_nfa_lane_busy;
   wire [GX_LANES-1:0] gx_nfa_take_valid;
-  wire [GX_LANES*SLOTS-1:0] gx_nfa_take_mask;
+  wire [GX_LANES*2*SLOTS-1:0] gx_nfa_take_mask;
+  wire [GX_LANES-1:0] gx_nfa_hd2_valid;
+  wire [GX_LANES-1:0] gx_nfa_hd2_double;
+  wire [GX_LANES*GROUP_W-1:0] gx_nfa_hd2_group;
+  wire [GX_LANES*SLOTS-1:0] gx_nfa_hd2_acc;
   reg gx_nfa_lt_req;
   reg gx_nfa_lt_trans;
   reg gx_nfa_lt_we;
@@ -348,11 +352,15 @@ module gx_nfa (
           .gx_nfa_accept_count(gx_csr_accept_count),
           .gx_nfa_take_step   (gx_nfa_take_step),
           .gx_nfa_take_valid  (gx_nfa_take_valid[gl]),
-          .gx_nfa_take_mask   (gx_nfa_take_mask[gl*SLOTS+:SLOTS]),
+          .gx_nfa_take_mask   (gx_nfa_take_mask[gl*2*SLOTS+:2*SLOTS]),
           .gx_nfa_hd_valid    (gx_nfa_hd_valid[gl]),
           .gx_nfa_hd_single   (gx_nfa_hd_single[gl]),
           .gx_nfa_hd_group    (gx_nfa_hd_group[gl*GROUP_W+:GROUP_W]),
           .gx_nfa_hd_acc      (gx_nfa_hd_acc[gl*SLOTS+:SLOTS]),
+          .gx_nfa_hd2_valid   (gx_nfa_hd2_valid[gl]),
+          .gx_nfa_hd2_double  (gx_nfa_hd2_double[gl]),
+          .gx_nfa_hd2_group   (gx_nfa_hd2_group[gl*GROUP_W+:GROUP_W]),
+          .gx_nfa_hd2_acc     (gx_nfa_hd2_acc[gl*SLOTS+:SLOTS]),
           .gx_nfa_pend_zero   (gx_nfa_pend_zero[gl]),
           .gx_nfa_fault       (gx_nfa_lane_fault[gl]),
           .gx_nfa_fault_clear (gx_nfa_step_close),
@@ -382,6 +390,10 @@ module gx_nfa (
       .gx_nfa_hd_single  (gx_nfa_hd_single),
       .gx_nfa_hd_group   (gx_nfa_hd_group),
       .gx_nfa_hd_acc     (gx_nfa_hd_acc),
+      .gx_nfa_hd2_valid  (gx_nfa_hd2_valid),
+      .gx_nfa_hd2_double (gx_nfa_hd2_double),
+      .gx_nfa_hd2_group  (gx_nfa_hd2_group),
+      .gx_nfa_hd2_acc    (gx_nfa_hd2_acc),
       .gx_nfa_pend_zero  (gx_nfa_pend_zero),
       .gx_nfa_lane_fault (gx_nfa_lane_fault),
       .gx_nfa_take_valid (gx_nfa_take_valid),

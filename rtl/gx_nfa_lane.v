@@ -18,6 +18,10 @@ module gx_nfa_lane (
     gx_nfa_hd_single,
     gx_nfa_hd_group,
     gx_nfa_hd_acc,
+    gx_nfa_hd2_valid,
+    gx_nfa_hd2_double,
+    gx_nfa_hd2_group,
+    gx_nfa_hd2_acc,
     gx_nfa_pend_zero,
     gx_nfa_fault,
     gx_nfa_fault_clear,
@@ -46,8 +50,8 @@ module gx_nfa_lane (
   localparam IQ_DEPTH = 8;
   localparam IQ_IW = 3;
   localparam PQ_DEPTH = 8;
-  localparam OF_DEPTH = 4;
-  localparam OF_IW = 2;
+  localparam OF_DEPTH = 8;
+  localparam OF_IW = 3;
   localparam CHAINS = 4;
   localparam NPRED = 32;
   localparam HOP_W = 6;
@@ -68,11 +72,15 @@ module gx_nfa_lane (
   input wire [GX_STATE_W:0] gx_nfa_accept_count;
   input wire [STEP_W-1:0] gx_nfa_take_step;
   input wire gx_nfa_take_valid;
-  input wire [SLOTS-1:0] gx_nfa_take_mask;
+  input wire [2*SLOTS-1:0] gx_nfa_take_mask;
   output wire gx_nfa_hd_valid;
   output wire gx_nfa_hd_single;
   output wire [GROUP_W-1:0] gx_nfa_hd_group;
   output wire [SLOTS-1:0] gx_nfa_hd_acc;
+  output wire gx_nfa_hd2_valid;
+  output wire gx_nfa_hd2_double;
+  output wire [GROUP_W-1:0] gx_nfa_hd2_group;
+  output wire [SLOTS-1:0] gx_nfa_hd2_acc;
   output wire gx_nfa_pend_zero;
   output wire gx_nfa_fault;
   input wire gx_nfa_fault_clear;
@@ -362,7 +370,7 @@ module gx_nfa_lane (
   always @* begin
     gx_nfa_cs_busy = 3'd0;
     for (k = 0; k < NSTEP; k = k + 1) begin
-      gx_nfa_infl[k] = {1'b0, gx_nfa_of_count_q[k]};
+      gx_nfa_infl[k] = gx_nfa_of_count_q[k];
       if (gx_nfa_r1_v && gx_nfa_r1_step == k[STEP_W-1:0]) gx_nfa_infl[k] = gx_nfa_infl[k] + 1'b1;
       if (gx_nfa_r2_v && gx_nfa_r2_step == k[STEP_W-1:0]) gx_nfa_infl[k] = gx_nfa_infl[k] + 1'b1;
       for (i = 0; i < CHAINS; i = i + 1)
@@ -557,6 +565,9 @@ module gx_nfa_lane (
 
   // Work counts and table faults per step
   wire gx_nfa_take_pop;
+  wire gx_nfa_take_pop2;
+  wire [OF_IW:0] gx_nfa_take_pops = {{OF_IW{1'b0}}, gx_nfa_take_pop} +
+      {{OF_IW{1'b0}}, gx_nfa_take_pop2};
   reg [PEND_W-1:0] gx_nfa_pend_q[0:NSTEP-1];
   reg [NSTEP-1:0] gx_nfa_fault_q;
   wire gx_nfa_r2_push = gx_nfa_r2_v && (|gx_nfa_group_valid);
@@ -579,16 +590,16 @@ module gx_nfa_lane (
             - (gx_nfa_r2_v && gx_nfa_r2_step == k[STEP_W-1:0]);
         gx_nfa_of_count_q[k] <= gx_nfa_of_count_q[k]
             + (gx_nfa_r2_push && gx_nfa_r2_step == k[STEP_W-1:0])
-            - (gx_nfa_take_pop && gx_nfa_take_step == k[STEP_W-1:0]);
+            - ((gx_nfa_take_step == k[STEP_W-1:0]) ? gx_nfa_take_pops : {(OF_IW + 1) {1'b0}});
         if (gx_nfa_r2_push && gx_nfa_r2_step == k[STEP_W-1:0])
           gx_nfa_of_wr_q[k] <= gx_nfa_of_wr_q[k] + 1'b1;
+
+        // The next group becomes the head with the slots taken from it
         if (gx_nfa_take_valid && gx_nfa_take_step == k[STEP_W-1:0]) begin
-          if (gx_nfa_take_pop) begin
-            gx_nfa_of_rd_q[k] <= gx_nfa_of_rd_q[k] + 1'b1;
-            gx_nfa_of_taken_q[k] <= {SLOTS{1'b0}};
-          end else begin
-            gx_nfa_of_taken_q[k] <= gx_nfa_of_taken_q[k] | gx_nfa_take_mask;
-          end
+          gx_nfa_of_rd_q[k] <= gx_nfa_of_rd_q[k] + gx_nfa_take_pops[OF_IW-1:0];
+          if (gx_nfa_take_pop2) gx_nfa_of_taken_q[k] <= {SLOTS{1'b0}};
+          else if (gx_nfa_take_pop) gx_nfa_of_taken_q[k] <= gx_nfa_take_mask[SLOTS+:SLOTS];
+          else gx_nfa_of_taken_q[k] <= gx_nfa_of_taken_q[k] | gx_nfa_take_mask[SLOTS-1:0];
         end
         if (gx_nfa_fault_clear && gx_nfa_take_step == k[STEP_W-1:0]) gx_nfa_fault_q[k] <= 1'b0;
         else if (gx_nfa_r2_fault && gx_nfa_r2_step == k[STEP_W-1:0]) gx_nfa_fault_q[k] <= 1'b1;
@@ -614,12 +625,26 @@ module gx_nfa_lane (
     end
   end
   assign gx_nfa_take_pop = gx_nfa_take_valid &&
-      ((gx_nfa_hd_rem & ~gx_nfa_take_mask) == {SLOTS{1'b0}});
+      ((gx_nfa_hd_rem & ~gx_nfa_take_mask[SLOTS-1:0]) == {SLOTS{1'b0}});
+
+  // Group after the head, which the collector reads once the head is nearly taken
+  wire [OF_IW-1:0] gx_nfa_of_rd2 = gx_nfa_of_rd_q[gx_nfa_take_step] + 1'b1;
+  wire [GROUP_W-1:0] gx_nfa_hd2 = gx_nfa_of_q[gx_nfa_take_step][gx_nfa_of_rd2];
+  reg [SLOTS-1:0] gx_nfa_hd2_rem;
+  always @* begin
+    for (i = 0; i < SLOTS; i = i + 1) gx_nfa_hd2_rem[i] = gx_nfa_hd2[i*GX_TGT_W];
+  end
+  assign gx_nfa_take_pop2 = gx_nfa_take_pop && gx_nfa_take_mask[SLOTS+:SLOTS] != {SLOTS{1'b0}} &&
+      ((gx_nfa_hd2_rem & ~gx_nfa_take_mask[SLOTS+:SLOTS]) == {SLOTS{1'b0}});
 
   assign gx_nfa_hd_valid = gx_nfa_of_count_q[gx_nfa_take_step] != {(OF_IW + 1) {1'b0}};
   assign gx_nfa_hd_single = gx_nfa_of_count_q[gx_nfa_take_step] == {{OF_IW{1'b0}}, 1'b1};
   assign gx_nfa_hd_acc = gx_nfa_of_acc_q[gx_nfa_take_step][gx_nfa_of_rd_q[gx_nfa_take_step]];
   assign gx_nfa_hd_group = gx_nfa_hd;
+  assign gx_nfa_hd2_valid = gx_nfa_of_count_q[gx_nfa_take_step] > {{OF_IW{1'b0}}, 1'b1};
+  assign gx_nfa_hd2_double = gx_nfa_of_count_q[gx_nfa_take_step] == {{(OF_IW - 1) {1'b0}}, 2'd2};
+  assign gx_nfa_hd2_acc = gx_nfa_of_acc_q[gx_nfa_take_step][gx_nfa_of_rd2];
+  assign gx_nfa_hd2_group = gx_nfa_hd2;
   assign gx_nfa_pend_zero = gx_nfa_pend_q[gx_nfa_take_step] == {PEND_W{1'b0}};
   assign gx_nfa_fault = gx_nfa_fault_q[gx_nfa_take_step];
 

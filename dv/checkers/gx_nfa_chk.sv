@@ -77,7 +77,7 @@ module gx_nfa_chk #(
   localparam AQ_IW = (SPW >= 8) ? 6 : 5;
   localparam AQ_DEPTH = 1 << AQ_IW;
   localparam IQ_DEPTH = 8;
-  localparam OF_DEPTH = 4;
+  localparam OF_DEPTH = 8;
   localparam PQ_DEPTH = 8;
   localparam BOUND = 16;
 
