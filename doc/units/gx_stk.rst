@@ -6,21 +6,60 @@ contiguous segment per depth of a state-list memory. It streams a parent
 segment to ``gx_nfa``, appends the next set after dedup, commits it at the
 end of the step, pops it at the end tag and returns to depth zero at every
 document end. Depth zero is the start state alone and is not stored, because
-``gx_nfa`` issues the start state itself. ``gx_nfa`` defines the port list of
-the interface in its own unit document.
+``gx_nfa`` issues the start state itself. The newest list words are also kept
+in a forwarding buffer of flops, so that a child reads its parent's states
+without a round trip through the memory.
+
+The unit is split in two files. ``rtl/gx_stk.v`` holds the operation
+pipeline, dedup, the append path and the segment table, and
+``rtl/gx_stk_list.v`` (module ``gx_stk_list``) holds the state-list memory,
+the forwarding buffer, the parent reader and its word queue.
+
+Sizes
+-----
+
+The unit takes two sizes from the build's include file: ``GX_SPW``, the
+states per list word and the width of the operation and parent-word ports,
+and ``GX_DBANKS``, the number of dedup banks. The logic uses only these two,
+and they need not be equal. ``GX_DBANKS`` must be a power of two of at least
+two.
+
+For proofs, every size can be overridden with a module parameter. A value of
+zero, the default, takes the build's value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Build value
+   * - ``GEN_W``
+     - Generation width, default 16 (``GX_GEN_W``)
+   * - ``STATE_BITS``
+     - ``GX_STATE_W``. The dedup table has ``2 ** STATE_BITS`` entries
+   * - ``DEPTH_MAX``
+     - ``GX_DEPTH``
+   * - ``ACTIVE_MAX``
+     - ``GX_ACTIVE``
+   * - ``WORD_SLOTS``
+     - ``GX_SPW``
+   * - ``DEDUP_BANKS``
+     - ``GX_DBANKS``
+   * - ``FWD_WORDS``
+     - ``GX_ACTIVE / 32 / GX_SPW`` (at least two). Must be a power of two
 
 State list
 ----------
 
-A word holds ``SPW = 2 * GX_LANES`` slots (four in the large build, two in
-the small), each a valid bit and a state. Every segment starts on a word
-boundary, and the last word of a segment is padded with invalid slots, so a
-segment is a range of words and the reader needs no count. The capacity is
-still counted in states: ``used`` is one (the start state) plus the states of
-every open segment, and an append that would take it past ``GX_ACTIVE`` sets
-the step's overflow flag and is dropped. The memory holds
-``GX_ACTIVE / SPW + GX_DEPTH + 1`` words so that the padding of one word per
-segment always fits.
+A word holds ``GX_SPW`` slots, each a valid bit and a state. Every segment
+starts on a word boundary, and the last word of a segment is padded with
+invalid slots, so a segment is a range of words and the reader needs no
+count. The capacity is counted in states and never in words: ``used`` is one
+(the start state) plus the states of every open segment, and an append that
+would take it past ``GX_ACTIVE`` sets the step's overflow flag and is
+dropped. The padding therefore never causes ACTIVE and never costs an entry.
+The memory holds ``GX_ACTIVE / GX_SPW + GX_DEPTH + 1`` words, because at most
+``GX_DEPTH`` segments are open and each wastes less than one word, so the
+deepest segment of a stack that is full of small padded segments still fits.
 
 The list is split into two ``gx_ram_1r1w`` banks by the low word address, so
 the stage that completes a word can also write the padded last word of a
@@ -43,86 +82,178 @@ restores it from the table and a commit writes the next row.
 Append pipeline
 ---------------
 
+The unit accepts one operation a cycle. ``gx_stk_op_ready`` is low only
+during the post-reset sweep and for a ``begin`` while the generation is held
+(see Dedup).
+
 .. list-table::
    :header-rows: 1
 
    * - Stage
      - Work
    * - Accept
-     - Take an operation. For each dedup bank, read the entry of the one
-       marked state in that bank. A ``begin`` advances the generation
+     - Take an operation. Each dedup bank reads the entry of the one marked
+       target in that bank, found by an AND-OR over the slots. A ``begin``
+       advances the generation
    * - S1
      - Wait for the dedup entries
    * - S2
-     - Decide duplicates and write the inserts
+     - Decide duplicates, write the inserts, drop the duplicate slots and
+       rank the kept slots (the count of kept slots below each one)
    * - S3
-     - Open the segment on ``begin``, compact the kept states behind the
-       partial word, check the capacity, write a completed word, and on
-       ``commit`` write the padded last word, make the segment the top and
-       answer with the overflow flag and the set size. Pop and reset act here
-       too
+     - Open the segment on ``begin``, place the kept states behind the
+       partial word at ``fill + rank``, check the capacity, write a completed
+       word, and on ``commit`` write the padded last word, make the segment
+       the top and answer with the overflow flag and the set size. Pop and
+       reset act here too
+
+An operation carries at most ``GX_SPW`` targets and the partial word holds
+fewer than ``GX_SPW``, so one operation completes at most one word, and a
+commit adds at most the padded last word in the other bank. Unmarked targets
+skip dedup and are appended directly.
 
 Dedup
 ~~~~~
 
-Only marked targets go through dedup, and the others are appended directly. The
-table has one entry per state, split into two ``gx_ram_1r1w`` banks by the
-low state bit, each entry a valid bit and the generation of the step that
-last inserted the state. A marked state is a duplicate when its entry is
-valid with the current generation, or when one of the inserts of the last two
-cycles in its bank has the same state and generation. Those inserts are
-compared in S2 because the table's read data does not yet hold them. Two
-copies of one state in one operation cannot occur, because ``gx_nfa`` sends at
-most one marked state per bank per operation.
+Only marked targets go through dedup. The table has one entry per state,
+split into ``GX_DBANKS`` ``gx_ram_1r1w`` banks by the state modulo
+``GX_DBANKS``, each entry a valid bit and the generation of the step that
+last inserted the state. ``gx_nfa`` sends at most one marked target per bank
+in an operation, so each bank makes one lookup a cycle. A marked state is a
+duplicate when its entry is valid with the current generation, or when one
+of the inserts of the last two cycles in its bank has the same state and
+generation. Those inserts are compared in S2 because the bank's read data
+does not yet hold them.
 
-The generation has ``GEN_W`` bits (a module parameter, default 16, the value
-of ``GX_GEN_W``). A sweep pointer reads one entry per bank in every cycle in
-which neither bank has a lookup, and clears an entry whose age is at least
-half the generation range, unless it was inserted in the last two cycles. A
-``begin`` may advance the generation by at most a quarter of the range during
-one lap of the sweep, and ``gx_stk_op_ready`` is held low for a ``begin``
-while that would be exceeded. An entry is therefore cleared before its
-generation value comes round again. With ``GEN_W = 16`` a lap needs 8,192 cycles
-without a lookup in the large build (1,024 in the small), against 16,384
-steps that may begin during it, so the sweep holds a step only when lookups
-occupy the banks in nearly every cycle of a long run of steps. The unit test uses ``GEN_W = 4``
+The generation has ``GEN_W`` bits. Each bank has its own sweep pointer, which
+reads one entry in every cycle in which that bank has no lookup, and clears
+an entry whose age is at least half the generation range less three, unless
+it was inserted in the last two cycles. Each bank also records the generation
+at which its last lap ended, and ``gx_stk_op_ready`` is held low for a
+``begin`` while the generation has advanced a quarter of the range since the
+lap end of any bank. Between two visits of one entry the generation advances
+at most half the range, and an entry that was not cleared was younger than
+half the range less three, so it is cleared before its generation value can
+come round again, with three generations to spare for the lookups still in
+the pipeline. The margin of three is why ``GEN_W`` must be at least three.
+
+With ``GEN_W = 16`` a lap needs 2,048 cycles without a lookup in its bank in
+the large build (1,024 in the small), against 16,384 steps that may begin
+during it, so the sweep holds a step only when lookups occupy a bank in
+nearly every cycle of a long run of steps. The unit test uses ``GEN_W = 4``
 to wrap the generation inside documents.
 
-After reset the sweep writes every entry invalid, one per bank and cycle, and
-raises ``gx_stk_ready`` after 8,192 cycles in the large build and 1,024 in the
-small one.
+After reset every bank writes its entries invalid, one a cycle, and
+``gx_stk_ready`` rises after ``GX_STATES / GX_DBANKS`` cycles: 2,048 in the
+large build and 1,024 in the small one.
+
+Forwarding buffer
+-----------------
+
+The forwarding buffer is a direct-mapped copy of the newest list words,
+written through by the append stage. Entry ``a mod FWD_WORDS`` holds the last
+word written to list address ``a``, with ``a`` as its tag and a valid bit
+that only reset clears. Because the segments of the stack are contiguous and
+the write pointer only rises between pops, the newest ``FWD_WORDS`` words
+written are all in the buffer. That covers the segment being appended, the
+segment after its commit, and the parents below it while they fit. A word
+that was overwritten in the buffer is still in the list, so a segment larger
+than the buffer, or an older segment read after a nested child, falls back
+to the list without any special case.
+
+A word enters the buffer when it is complete, so a live reader can take it
+the cycle after the append stage writes it. The buffer holds 256 states in
+the large build (32 words of eight, or 64 words of four at ``GX_SPW = 4``)
+and 32 states in the small one (16 words of two).
 
 Parent reader
 -------------
 
-A read request names the parent depth. A committed parent is read from its
-start row up to the next row, one word a cycle, and its last word carries
+A read request names the parent depth. A request whose segment is already
+open starts in the cycle it arrives, and a live request waits until the
+segment's ``begin`` has reached S3. A committed parent is read from its start
+row up to the next row, one word a cycle, and its last word carries
 ``last``. An empty segment yields one empty word with ``last``. A live
-request (the parent is the newest segment) first waits until the segment's
-``begin`` has reached S3, then reads each word once the write pointer has
-passed it, and switches to the committed rule at the segment's commit. Four
-words are queued towards ``gx_nfa``, and a read is issued only while the queue
-and the two words in flight fit.
+request (the parent is the newest segment) reads each word once the write
+pointer has passed it, and switches to the committed rule in the cycle after
+the segment's commit, which is also the first cycle in which the padded last
+word can be read.
+
+Each word is read from the buffer on a tag hit and from the list otherwise.
+A buffer word goes into the word queue at the end of its cycle, and a list
+word two cycles later, so a buffer read waits while a list read is in flight
+to keep the words in order. Four words are queued towards ``gx_nfa``, and a
+read is issued only while the queue and the list words in flight fit.
+
+The last word of a live parent is offered to ``gx_nfa`` five cycles after the
+parent's committing operation is accepted (three stages, then one cycle to
+read the buffer into the queue), against eight when it was read from the
+list.
 
 Segment end of a sibling read
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A committed read takes the end of its segment from the table row above it,
 and a commit writes that row in S3. A read that is neither live nor waiting
-for its commit could therefore use a stale end for one cycle if the read
-started in the cycle of its segment's commit. This cannot occur. A read that
-is not live follows an end tag, so an earlier child of the same parent has
-already been stepped. That child got its parent words either from a live
-read, whose last word is only read after the commit has reached S3 and been
-seen a cycle later, or from the parent cache of ``gx_nfa``, which is filled
-only by a completed read of the segment. ``gx_nfa`` launches the next
-sibling only after the earlier child has issued its last parent state, so
-the sibling's read starts at least three cycles after the commit wrote the
-row. A live read changes to the committed rule only in the cycle after the
-commit. The checker asserts that no commit of the segment being read reaches
-S3 during a committed read or while a read that is not live waits to start,
-and that a committed read never reaches the deepest segment, whose end is
-the write pointer.
+for its commit could therefore use a stale end for one cycle if it started
+in the cycle of its segment's commit. This cannot occur. A read that is not
+live follows an end tag, so an earlier child of the same parent has already
+been stepped. That child got its parent words either from a live read, whose
+last word is only read after the commit has reached S3, or from the parent
+cache of ``gx_nfa``, which is filled only by a completed read of the
+segment. The checker asserts that no commit of the segment being read
+arrives during a committed read or while a read that is not live waits to
+start.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Large build
+     - Small build
+     - Kind
+   * - State list, two banks
+     - 2 × 641 words × 120 bits (1,281 words at ``GX_SPW = 8``).
+       2 × 1,153 words × 60 bits at ``GX_SPW = 4``
+     - 2 × 289 words × 24 bits (577 words)
+     - ``gx_ram_1r1w``
+   * - Dedup table
+     - 8 banks × 2,048 entries × 17 bits
+     - 2 banks × 1,024 entries × 17 bits
+     - ``gx_ram_1r1w``
+   * - Forwarding buffer
+     - 32 words × 120 bits, with 11-bit tags (64 × 60 with 12-bit tags at
+       ``GX_SPW = 4``)
+     - 16 words × 24 bits, with 10-bit tags
+     - Flops
+   * - Segment table
+     - 257 rows × (11 + 14) bits (12 + 14 at ``GX_SPW = 4``)
+     - 65 rows × (10 + 11) bits
+     - Flops
+   * - Word queue
+     - 4 × 121 bits
+     - 4 × 25 bits
+     - Flops
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Rate
+   * - Operations
+     - One a cycle, sustained, each with up to ``GX_SPW`` targets
+   * - Dedup
+     - One marked target per bank and cycle
+   * - List writes
+     - One complete word a cycle, plus the padded last word at a commit
+   * - Parent words
+     - One a cycle, from the buffer or the list
 
 Outputs
 -------
@@ -135,7 +266,9 @@ Outputs
    * - ``gx_stk_ready``
      - The reset sweep is done
    * - ``gx_stk_idle``
-     - No operation in S1 to S3, no read in progress and no word queued
+     - No operation or read request is offered, no operation is in S1 to
+       S3, no commit response is out, no read is in progress and no word is
+       queued
    * - ``gx_stk_depth``
      - Committed depth (top segment)
 
@@ -143,9 +276,29 @@ Verification
 ------------
 
 ``gx_stk`` is tested with ``gx_nfa`` in ``dv/unit/nfa``, and you set its
-generation width there with ``GX_NFA_TB_GEN_W``. The testbench checks
-the set size of every step, that the depth is zero before the reset of every
-document that ended without a failure and after every reset, and that the
-in-flight compare, the table compare and a generation wrap inside a document
-are each reached. The checker ``dv/checkers/gx_stk_chk.sv`` holds the
-operation, capacity, reader and queue assertions.
+generation width there with ``GX_NFA_TB_GEN_W``. The testbench checks the set
+size of every step, that the depth is zero before the reset of every document
+that ended without a failure and after every reset, and that the in-flight
+compare, the table compare and a generation wrap inside a document are each
+reached. The checkers in ``dv/checkers/gx_stk_chk.sv`` hold the operation,
+capacity, dedup, list, reader and queue assertions, with one module bound
+into each of the two files.
+
+``dv/formal/gx_stk_props_sva.sv`` holds the proved properties as concurrent
+SVA, and the unit test reads it through ``dv/formal/stk_props.f``. In
+simulation they are checked for every state and every list word: a committed
+segment holds each state it was sent once (an unmarked state as often as it
+was sent), the overflow flag and the set size match a model of the stack,
+the depth is zero after every reset, and every parent word read was written
+since the write pointer last fell to its address and comes out as written.
+
+``dv/formal/gx_stk.sby`` proves the same properties on small sizes
+(``GEN_W = 3``, eight states in two banks, two slots a word, depth three,
+six active entries and a buffer of two words), with a witness state and a
+witness list word. ``dv/formal/README.rst`` lists the tasks, their results and
+their assumptions.
+
+The unit test reads every parent word from the forwarding buffer (its sets
+stay within the buffer), so the list read path and the ordering of buffer
+reads behind list reads are exercised by the top-level random tests and by
+the ``read`` proof only.
