@@ -79,8 +79,8 @@ module gx_stk #(
   localparam [GEN_W-1:0] GEN_QUARTER = 1 << (GEN_W - 2);
   localparam [GEN_W-1:0] GEN_STALE = (1 << (GEN_W - 1)) - 3;
 
-  localparam [CNT_W-1:0] SPW_C = SPW;
-  localparam [CNT_W:0] SPW_F = SPW;
+  localparam [CNT_W-1:0] SPW_C = SPW[CNT_W-1:0];
+  localparam [CNT_W:0] SPW_F = SPW[CNT_W:0];
 
   input wire clk;
   input wire rst_n;
