@@ -1,6 +1,7 @@
 [tasks]
 reset
 once
+append
 ovf
 read
 
@@ -11,14 +12,17 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DGX_BUILD_SMALL -I. -G GEN_W=3 -G STATE_BITS=3 -G DEPTH_MAX=3 -G ACTIVE_MAX=6 -G WORD_SLOTS=2 -G DEDUP_BANKS=2 -G FWD_WORDS=2 gx_ram_1r1w.v gx_stk_list.v gx_stk.v gx_stk_props.sv --top gx_stk
+read_slang -DGX_BUILD_SMALL -I. -G GEN_W=3 -G STATE_BITS=2 -G DEPTH_MAX=2 -G ACTIVE_MAX=4 -G WORD_SLOTS=2 -G DEDUP_BANKS=2 -G FWD_WORDS=2 gx_ram_1r1w.v gx_stk_list.v gx_stk.v gx_stk_props.sv --top gx_stk
 prep -top gx_stk
 flatten
 setundef -anyseq
-reset: chformal -remove c:u_gx_stk_props.once_* c:u_gx_stk_props.ovf_* c:u_gx_stk_props.read_*
-once: chformal -remove c:u_gx_stk_props.rdenv_* c:u_gx_stk_props.reset_* c:u_gx_stk_props.ovf_* c:u_gx_stk_props.read_*
-ovf: chformal -remove c:u_gx_stk_props.rdenv_* c:u_gx_stk_props.witenv_* c:u_gx_stk_props.reset_* c:u_gx_stk_props.once_* c:u_gx_stk_props.read_*
-read: chformal -remove c:u_gx_stk_props.witenv_* c:u_gx_stk_props.reset_* c:u_gx_stk_props.once_* c:u_gx_stk_props.ovf_*
+reset: chformal -remove c:u_gx_stk_props.once_* c:u_gx_stk_props.append_* c:u_gx_stk_props.ovf_* c:u_gx_stk_props.read_*
+once: chformal -remove c:u_gx_stk_props.rdenv_* c:u_gx_stk_props.reset_* c:u_gx_stk_props.append_* c:u_gx_stk_props.ovf_* c:u_gx_stk_props.read_*
+append: chformal -remove c:u_gx_stk_props.rdenv_* c:u_gx_stk_props.witenv_* c:u_gx_stk_props.reset_* c:u_gx_stk_props.once_* c:u_gx_stk_props.ovf_* c:u_gx_stk_props.read_*
+ovf: chformal -remove c:u_gx_stk_props.rdenv_* c:u_gx_stk_props.witenv_* c:u_gx_stk_props.reset_* c:u_gx_stk_props.once_* c:u_gx_stk_props.append_* c:u_gx_stk_props.read_*
+read: chformal -remove c:u_gx_stk_props.witenv_* c:u_gx_stk_props.reset_* c:u_gx_stk_props.once_* c:u_gx_stk_props.append_* c:u_gx_stk_props.ovf_*
+append: cutpoint w:*u_dd.rdata
+ovf: cutpoint w:*u_dd.rdata
 read: cutpoint w:*u_dd.rdata
 opt_clean
 

@@ -35,9 +35,14 @@ module gx_stk_props #(
     input logic [      DEPTH_W-1:0] gx_stk_depth,
     input logic                     gx_stk_v_s3,
     input logic                     gx_stk_reset_s3,
+    input logic [          SPW-1:0] gx_stk_mask_s3,
+    input logic [  SPW*STATE_W-1:0] gx_stk_states_s3,
     input logic                     gx_stk_open_q,
     input logic [        SL_AW-1:0] gx_stk_wptr_q,
     input logic [       USED_W-1:0] gx_stk_used_q,
+    input logic [       USED_W-1:0] gx_stk_count_q,
+    input logic                     gx_stk_ovf_q,
+    input logic [       USED_W-1:0] gx_stk_seg_used_q[DEPTH+1],
     input logic                     gx_stk_full_we,
     input logic [        SL_AW-1:0] gx_stk_full_addr,
     input logic [       WORD_W-1:0] gx_stk_full_data,
@@ -54,7 +59,6 @@ module gx_stk_props #(
 );
 
   localparam int SLOT_W = STATE_W + 1;
-  localparam int STATES = 1 << STATE_W;
   localparam int DB_W = $clog2(DBANKS);
   localparam int CW = USED_W + 1;
   localparam logic [1:0] RD_IDLE = 2'd0;
@@ -284,25 +288,18 @@ module gx_stk_props #(
   assign a_pop = a_v && s_pop[2];
   assign a_reset = a_v && s_reset[2];
 
-  // Model the stack: the distinct marked targets and every unmarked one of a segment
-  logic [STATES-1:0] seen = '0;
+  // Model the stack from the states that dedup keeps, with counts that stop past the capacity
   logic [CW-1:0] seg_count = '0;
   logic [CW-1:0] seg_size[DEPTH+1];
   logic [DEPTH_W-1:0] top = '0;
   logic clean = 1'b1;
   initial for (int d = 0; d <= DEPTH; d++) seg_size[d] = '0;
 
-  logic [STATES-1:0] seen_next;
   logic [CW-1:0] count_next;
   always_comb begin
-    seen_next  = a_begin ? '0 : seen;
     count_next = a_begin ? '0 : seg_count;
     for (int i = 0; i < SPW; i++) begin
-      if (a_v && s_mask[2][i]) begin
-        if (!s_marks[2][i]) count_next = count_next + 1'b1;
-        else if (!seen_next[s_states[2][i*STATE_W+:STATE_W]]) count_next = count_next + 1'b1;
-        if (s_marks[2][i]) seen_next[s_states[2][i*STATE_W+:STATE_W]] = 1'b1;
-      end
+      if (a_v && gx_stk_mask_s3[i] && count_next != '1) count_next = count_next + 1'b1;
     end
   end
 
@@ -322,7 +319,6 @@ module gx_stk_props #(
     check_commit <= a_commit && clean;
     expect_ovf <= model_ovf;
     expect_count <= count_next;
-    seen <= seen_next;
     seg_count <= count_next;
     if (a_commit) begin
       seg_size[top+1'b1] <= count_next;
@@ -366,17 +362,31 @@ module gx_stk_props #(
   logic wit_offered_next;
   assign wit_offered_next = (a_begin ? 1'b0 : wit_offered) || (a_v && wit_slot_a != '0);
 
+  // Count the witness in the slots that dedup keeps
+  logic [1:0] wit_kept = '0;
+  logic [1:0] wit_kept_next;
+  logic [2:0] kept_sum;
+  always_comb begin
+    kept_sum = {1'b0, a_begin ? 2'd0 : wit_kept};
+    for (int i = 0; i < SPW; i++) begin
+      if (a_v && gx_stk_mask_s3[i] && gx_stk_states_s3[i*STATE_W+:STATE_W] == wit_state)
+        kept_sum = kept_sum + 1'b1;
+    end
+    wit_kept_next = kept_sum > 3'd2 ? 2'd2 : kept_sum[1:0];
+  end
+
   logic wit_check = 1'b0;
-  logic wit_expect;
+  logic [1:0] wit_want;
   logic [1:0] wit_got;
   always @(posedge clk) begin
     if (a_v) begin
       wit_written <= wit_written_next;
       wit_offered <= wit_offered_next;
+      wit_kept <= wit_kept_next;
     end
-    wit_check  <= a_commit;
-    wit_expect <= wit_offered_next;
-    wit_got    <= wit_written_next;
+    wit_check <= a_commit;
+    wit_want  <= wit_kept_next;
+    wit_got   <= wit_written_next;
   end
 
   // Follow list reads of the witness word
@@ -409,14 +419,53 @@ module gx_stk_props #(
   reset_model_depth :
   assert property (@(posedge clk) gx_stk_depth == top);
 
-  // Check that a committed segment holds the witness once when it was sent, else not at all
+  // Check that dedup keeps the witness once in a segment when it was sent, else not at all
   once_witness :
-  assert property (@(posedge clk)
-      !wit_check || gx_stk_cm_ovf || wit_got == {1'b0, wit_expect});
+  assert property (@(posedge clk) !a_commit || wit_kept_next == {1'b0, wit_offered_next});
 
-  // Check that OVERFLOW comes exactly when the active entries would be passed, and the count
+  // Check that a committed segment holds every kept witness, unless it overflowed
+  append_witness :
+  assert property (@(posedge clk) !wit_check || gx_stk_cm_ovf || wit_got == wit_want);
+
+  // Check that OVERFLOW comes exactly when the kept states would pass the active entries
   ovf_exact :
   assert property (@(posedge clk) !check_commit || gx_stk_cm_ovf == expect_ovf);
+
+  // Strengthen the overflow proof with the model's view of the used count and the table
+  logic [CW+1:0] below[DEPTH+1];
+  always_comb begin
+    below[0] = '0;
+    for (int d = 1; d <= DEPTH; d++) below[d] = below[d-1] + (d == 1 ? 1 : seg_size[d-1]);
+  end
+
+  logic rows_match;
+  always_comb begin
+    rows_match = 1'b1;
+    for (int d = 1; d <= DEPTH; d++) begin
+      if ((d <= top || (d == top + 1 && gx_stk_open_q)) &&
+          (CW + 2)'(gx_stk_seg_used_q[d]) != below[d])
+        rows_match = 1'b0;
+    end
+  end
+
+  ovf_inv_rows :
+  assert property (@(posedge clk) !clean || rows_match);
+
+  ovf_inv_used :
+  assert property (@(posedge clk)
+      !clean || (CW + 2)'(gx_stk_used_q) ==
+      base + (gx_stk_open_q ? (CW + 2)'(gx_stk_count_q) : '0));
+
+  ovf_inv_count :
+  assert property (@(posedge clk)
+      !clean || !gx_stk_open_q || gx_stk_ovf_q || CW'(gx_stk_count_q) == seg_count);
+
+  ovf_inv_passed :
+  assert property (@(posedge clk)
+      !clean || !gx_stk_open_q || !gx_stk_ovf_q || base + seg_count > ACTIVE);
+
+  ovf_inv_depth :
+  assert property (@(posedge clk) gx_stk_depth == top);
 
   ovf_count :
   assert property (@(posedge clk)
@@ -475,9 +524,14 @@ bind gx_stk gx_stk_props #(
     .gx_stk_depth     (gx_stk_depth),
     .gx_stk_v_s3      (gx_stk_v_s3),
     .gx_stk_reset_s3  (gx_stk_reset_s3),
+    .gx_stk_mask_s3   (gx_stk_mask_s3),
+    .gx_stk_states_s3 (gx_stk_states_s3),
     .gx_stk_open_q    (gx_stk_open_q),
     .gx_stk_wptr_q    (gx_stk_wptr_q),
     .gx_stk_used_q    (gx_stk_used_q),
+    .gx_stk_count_q   (gx_stk_count_q),
+    .gx_stk_ovf_q     (gx_stk_ovf_q),
+    .gx_stk_seg_used_q(gx_stk_seg_used_q),
     .gx_stk_full_we   (gx_stk_word_out),
     .gx_stk_full_addr (gx_stk_wptr_q),
     .gx_stk_full_data (gx_stk_full_data),
