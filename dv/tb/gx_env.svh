@@ -130,6 +130,7 @@ class gx_env;
   int steps_seen;
   int steps_late;
   int worst_step_slack;
+  int late_print_limit = 5;
 
   function new(virtual gx_ctl_if ctl, virtual gx_axis_in_if in_vif, virtual gx_axis_out_if out_vif,
                virtual gx_axil_if axil_vif, virtual gx_progress_if progress, bit small_build,
@@ -190,6 +191,13 @@ class gx_env;
         int slack = int'(progress.step_states) + 16 - int'(progress.step_cycles);
         steps_seen++;
         if (slack < 0) steps_late++;
+
+        // Name the first late steps by the oldest document still owed a result
+        if (slack < 0 && steps_late <= late_print_limit)
+          $display("[%0d] late step: parent set %0d, %0d cycles against a bound of %0d, in %s",
+                   ctl.cycle, progress.step_states, progress.step_cycles,
+                   progress.step_states + 16, scoreboard.expected.size() > 0 ?
+                       scoreboard.expected[0].label : "no document owed");
         if (slack < worst_step_slack) worst_step_slack = slack;
       end
     end
@@ -242,7 +250,7 @@ class gx_env;
   task check_identity();
     check_reg(GX_REG_ID, 32'h4758_5046, "ID");
     check_reg(GX_REG_VERSION, 32'h0001_0000, "VERSION");
-    check_reg(GX_REG_BUILD, small_build ? 32'h0001_0101 : 32'h0000_0204, "BUILD");
+    check_reg(GX_REG_BUILD, small_build ? 32'h0001_0101 : 32'h0000_0804, "BUILD");
     check_reg('h010, sizes.queries, "CAP_QUERIES");
     check_reg('h014, sizes.states, "CAP_STATES");
     check_reg('h018, sizes.trans_buckets, "CAP_TRANS_BUCKETS");

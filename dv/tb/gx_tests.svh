@@ -125,16 +125,25 @@ class gx_tests;
     env.axil.forget_stage();
     env.check_reg('h11C, 7, "CNT_REJECTED");
 
-    // Check that the last bucket of the last bank and the last state header are taken
+    // Check that the last bucket of the last bank and the last state header are taken. The
+    // header is written as zero first, because a table holds unknown values until loaded.
     begin
       bit [511:0] data;
+      gx_tbl_entry_t last_header;
       int resp;
       env.axil.read_entry(GX_SEL_TRANS, env.sizes.nfa_banks * env.sizes.trans_buckets - 1, data,
                           resp);
       if (resp != GX_RESP_OKAY)
         env.scoreboard.note_failure($sformatf("read of the last transition bucket got %0d", resp));
-      env.axil.read_entry(GX_SEL_HDR, env.sizes.states - 1, data, resp);
+      last_header.sel  = GX_SEL_HDR;
+      last_header.addr = env.sizes.states - 1;
+      last_header.data = '0;
+      env.axil.write_entry(last_header, resp);
+      env.axil.written[(longint'(GX_SEL_HDR) << 32) | longint'(env.sizes.states - 1)] = '0;
       if (resp != GX_RESP_OKAY)
+        env.scoreboard.note_failure($sformatf("write of the last state header got %0d", resp));
+      env.axil.read_entry(GX_SEL_HDR, env.sizes.states - 1, data, resp);
+      if (resp != GX_RESP_OKAY || data != 0)
         env.scoreboard.note_failure($sformatf("read of the last state header got %0d", resp));
       env.axil.forget_stage();
     end

@@ -5,9 +5,14 @@ class gx_loop_tests;
 
   // Parent set sizes of the start tags sent, for comparison with the step monitor
   int want_step_states[$];
+  string want_step_labels[$];
   int step_mismatches;
+  int late_shown;
   bit watching;
-  int late_before;
+  bit watcher_started;
+
+  // Late steps seen while a deliberately corrupted image was loaded
+  int late_in_fault;
 
   function new(gx_env env);
     this.env = env;
@@ -83,7 +88,7 @@ class gx_loop_tests;
   // Step monitor
 
   // Parent set sizes of every start tag of a well-formed document, from the compiler's counter
-  function void count_steps(gx_bytes_t doc);
+  function void count_steps(gx_bytes_t doc, string label = "");
     gx_tag_event tags[$];
     int sets[$][$];
     int root_set[$];
@@ -96,6 +101,8 @@ class gx_loop_tests;
       end else begin
         int next[$];
         want_step_states.push_back(sets[$].size());
+        want_step_labels.push_back($sformatf("%s, <%s> at offset %0d, level %0d", label,
+                                             tags[i].name, tags[i].offset, sets.size()));
         env.compiler.next_set(sets[$], tags[i].name, tags[i].attr_names, tags[i].attr_values,
                               tags[i].empty, next);
         if (!tags[i].empty) sets.push_back(next);
@@ -112,6 +119,13 @@ class gx_loop_tests;
           fail("step monitor reports a step with none expected");
         end else begin
           int want = want_step_states.pop_front();
+          string label = want_step_labels.pop_front();
+          int took = int'(env.progress.step_cycles);
+          if (took > int'(env.progress.step_states) + 16 && late_shown < 12) begin
+            late_shown++;
+            $display("late step: %s, parent set %0d, %0d cycles against a bound of %0d", label,
+                     env.progress.step_states, took, env.progress.step_states + 16);
+          end
           if (int'(env.progress.step_states) != want) begin
             step_mismatches++;
             fail($sformatf("step monitor: parent set of %0d states, the counter gives %0d",
@@ -125,12 +139,16 @@ class gx_loop_tests;
   // Compare the step monitor with the counter on the documents sent until stop_steps
   task start_steps();
     want_step_states.delete();
+    want_step_labels.delete();
     step_mismatches = 0;
     watching = env.progress.connected === 1'b1;
     if (!watching) $display("progress: the design's step monitor is not connected");
-    fork
-      watch_steps();
-    join_none
+    if (!watcher_started) begin
+      watcher_started = 1;
+      fork
+        watch_steps();
+      join_none
+    end
   endtask
 
   task stop_steps(string label);
@@ -144,6 +162,7 @@ class gx_loop_tests;
       fail($sformatf("%s: %0d steps never reported by the step monitor", label,
                      want_step_states.size()));
     want_step_states.delete();
+    want_step_labels.delete();
   endtask
 
   // Every step of the test within its parent set plus 16 cycles
@@ -154,8 +173,12 @@ class gx_loop_tests;
     end
     $display("progress: %0d steps, %0d over their active-state count plus 16, worst slack %0d",
              env.steps_seen, env.steps_late, env.worst_step_slack);
-    if (env.steps_late > 0) fail($sformatf("%s: %0d steps missed the progress bound", name,
-                                          env.steps_late));
+    if (late_in_fault > 0)
+      $display("progress: %0d of the late steps ran on the corrupted image, whose probes walk up to the chain limit, and are not counted",
+               late_in_fault);
+    if (env.steps_late - late_in_fault > 0)
+      fail($sformatf("%s: %0d steps missed the progress bound", name,
+                     env.steps_late - late_in_fault));
   endfunction
 
   // Query sets and documents with large steps
@@ -233,7 +256,7 @@ class gx_loop_tests;
       int even;
       load(queries, numberings[n]);
       env.image.clear_lane_figures();
-      if (watching) count_steps(doc);
+      if (watching) count_steps(doc, $sformatf("%0d nested t and 24 c, %s", k, numberings[n]));
       item = env.send(doc, $sformatf("%0d nested t and 24 c, %s", k, numberings[n]));
       want_status(item, GX_OK, 0);
       lane_line(numberings[n]);
@@ -262,7 +285,7 @@ class gx_loop_tests;
         gx_doc_item item;
         load(fan, numberings[n]);
         env.image.clear_lane_figures();
-        if (watching) count_steps(doc);
+        if (watching) count_steps(doc, $sformatf("root with 32 attributes and 24 c, %s", numberings[n]));
         item = env.send(doc, $sformatf("root with 32 attributes and 24 c, %s", numberings[n]));
         want_status(item, GX_OK, 0);
         lane_line({"fan of 65, ", numberings[n]});
@@ -421,6 +444,7 @@ class gx_loop_tests;
     begin
       gx_result want = new();
       gx_result ok = new();
+      int late_before = env.steps_late;
       gx_bytes_t clean = gx_string_bytes({chain_open(k), repeat_text("<c/>", 6), chain_close(k)});
       want.status = GX_OVERFLOW;
       want.field  = 6;
@@ -431,6 +455,8 @@ class gx_loop_tests;
                                              ok.to_string()));
       void'(send_expected(clean, "sibling steps after the fault", ok));
       env.wait_results();
+      repeat (4) @(posedge env.ctl.clk);
+      late_in_fault += env.steps_late - late_before;
       env.check_reg('h118, 1, "CNT_TABLE_FAULTS");
     end
 
@@ -472,27 +498,29 @@ class gx_loop_tests;
   task long_step_end();
     gx_query queries[$];
     string numberings[2] = '{"one_lane", "spread"};
+    string texts[3] = '{"<c/></r>", "", "</r>"};
+    string labels[3] = '{"end after a step of 65 states", "end after 13 steps of 65 states",
+                         "end right after the root"};
+    texts[1] = {repeat_text("<c/>", 12), "<e/></r>"};
     fan_set(32, queries);
+    start_steps();
     foreach (numberings[n]) begin
-      gx_doc_item item;
       load(queries, numberings[n]);
       env.driver.set_stimulus(0, 0, 0, 0);
       env.monitor.backpressure_percent = 0;
-      item = env.send(gx_string_bytes({fan_root(32), "<c/></r>"}), $sformatf(
-                      "end after a step of 65 states, %s", numberings[n]));
-      want_status(item, GX_OK, 0);
-      env.wait_results();
-      item = env.send(gx_string_bytes({fan_root(32), repeat_text("<c/>", 12), "<e/></r>"}),
-                      $sformatf("end after 13 steps of 65 states, %s", numberings[n]));
-      want_status(item, GX_OK, 0);
-      env.wait_results();
-      item = env.send(gx_string_bytes({fan_root(32), "</r>"}), $sformatf(
-                      "end right after the root, %s", numberings[n]));
-      want_status(item, GX_OK, 0);
-      env.wait_results();
+      foreach (texts[t]) begin
+        gx_bytes_t doc = gx_string_bytes({fan_root(32), texts[t]});
+        string label = $sformatf("%s, %s", labels[t], numberings[n]);
+        gx_doc_item item;
+        if (watching) count_steps(doc, label);
+        item = env.send(doc, label);
+        want_status(item, GX_OK, 0);
+        env.wait_results();
+      end
       $display("latency: %s, worst %0d cycles from the last beat to the header", numberings[n],
                env.scoreboard.worst_latency);
     end
+    stop_steps("document ends after long steps");
     progress_line("document ends after long steps");
   endtask
 
@@ -572,7 +600,7 @@ class gx_loop_tests;
     load(queries, "spread");
     env.driver.set_stimulus(0, 0, 0, 0);
     env.monitor.backpressure_percent = 0;
-    if (watching) count_steps(doc);
+    if (watching) count_steps(doc, "a parent of 129 states keeping 12");
     begin
       gx_tag_event tags[$];
       int sets[$][$];
@@ -617,7 +645,7 @@ class gx_loop_tests;
     doc = gx_string_bytes({"<r><s><u><x>", w, "/>", w, "/></x></u></s></r>"});
     start_steps();
     load(queries, "spread");
-    if (watching) count_steps(doc);
+    if (watching) count_steps(doc, "three parents with five marked targets each");
     item = env.send(doc, "three parents with five marked targets each");
     want_status(item, GX_OK, 0);
     if (item.expected.ids.size() != 15)
