@@ -94,6 +94,9 @@ everything. A top-level test is chosen by ``+GX_TEST=name`` and seeded by
      - Folder of the case files
    * - ``GX_WATCHDOG``
      - Cycles without progress before the test is stopped
+   * - ``GX_NUMBERING``
+     - How the compiler numbers the states: ``spread`` (the default),
+       ``in_order`` or ``one_lane`` (see below)
 
 A test prints its progress as it runs and ends with the line
 ``N passed, N failed``. The runner takes that line as the verdict, and any

@@ -151,6 +151,7 @@ class gx_env;
     querygen = new(seed + 1);
     coverage = new(ctl, in_vif, out_vif, axil_vif);
     if ($test$plusargs("GX_FULL_RELOAD")) axil.skip_unchanged = 0;
+    void'($value$plusargs("GX_NUMBERING=%s", compiler.numbering));
   endfunction
 
   task start();

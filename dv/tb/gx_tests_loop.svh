@@ -60,9 +60,10 @@ class gx_loop_tests;
 
   // Compile and load with one numbering of the states
   task load(gx_query queries[$], string numbering);
+    string previous = env.compiler.numbering;
     env.compiler.numbering = numbering;
     env.load_queries(queries);
-    env.compiler.numbering = "spread";
+    env.compiler.numbering = previous;
   endtask
 
   // Send a document with an expected result of our own, bypassing the model
