@@ -169,9 +169,9 @@ target.
      - high
      - A child takes its parent's targets from the append path through a
        forwarding buffer, so a level costs one step pipeline
-     - ``top_cases_large`` (cases ``r16_nested_ending`` and
+     - ``top_latency_cases_large`` (cases ``r16_nested_ending`` and
        ``r16_backlog_ending``, header within 48 cycles), latency histogram of
-       ``top_payment_large``
+       ``top_payment_large``. Missed at 59 and 161 cycles (known issue)
    * - R17
      - An element steps 129 states and keeps 12, and its first child (bound
        28) started from the parent's first written word and waited on the
@@ -180,7 +180,10 @@ target.
      - A child starts once its parent has produced its last target, with the
        forwarding of R16
      - ``top_loop_review_*`` (this parent and child with the step monitor
-       compared with the counter), step check of ``top_payment_*``
+       compared with the counter), step check of ``top_payment_*``. The
+       parent and its child meet their bounds. The step before them, 12
+       parent states with 117 predicated targets, takes 83 cycles (large)
+       and 102 (small) against 28 (known issue)
    * - R18
      - Dedup banked like the lanes leaves the small build one bank. Three
        parents with five marked targets each need about 15 dedup cycles, a
@@ -188,7 +191,8 @@ target.
      - medium
      - Dedup has as many banks as lanes, and at least two
      - ``top_loop_review_small`` (three self-loop parents with five marked
-       targets each, step check on), ``nfa_unit_small``
+       targets each, step check on), ``nfa_unit_small``. Missed by one
+       cycle, 20 against 19 (known issue)
    * - R19
      - Queries ``//a`` to ``//a`` sixteen times over, ``//a/*``, ``//c`` and
        ``/r/b`` on ``<r>`` holding 250 nested ``<a>`` with ``<c/>`` at the

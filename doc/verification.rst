@@ -124,7 +124,10 @@ Tests
        a short ``DOC_LIMIT``. It lists any MALFORMED code or OVERFLOW limit
        that the campaign missed
    * - ``cases``
-     - Replays the directed case files (see below)
+     - Replays the directed case files (see below), except those with a
+       latency limit
+   * - ``latency_cases``
+     - Replays only the case files with a latency limit
    * - ``payment``
      - The performance measurement on the payment corpus
    * - ``corner_split``, ``corner_deep``
@@ -194,8 +197,9 @@ Latency and step checks
 
 The scoreboard measures every document from the handshake of its ``tlast``
 beat to the handshake of its result header. A case file can set a limit with
-a ``latency`` line, and the case then runs alone with no output backpressure.
-The ``r16_*`` cases use 48 cycles in the large build.
+a ``latency`` line, and the case then runs alone with no output backpressure
+in the ``latency_cases`` test, which the ``cases`` test leaves out. The
+``r16_*`` cases use 48 cycles in the large build.
 
 The ``loop_*`` tests compare the parent set size that the design's step
 monitor reports for every start tag with the compiler's counter, and fail when

@@ -4,6 +4,10 @@ class gx_tests;
   gx_env env;
   int unsigned seed;
 
+  // Case files with a latency line run only in the latency_cases test
+  string latency_cases = "skip";
+  int latency_skipped;
+
   function new(gx_env env, int unsigned seed);
     this.env  = env;
     this.seed = seed;
@@ -49,6 +53,10 @@ class gx_tests;
       "payment": payment();
       "malformed": malformed();
       "cases": cases();
+      "latency_cases": begin
+        latency_cases = "only";
+        cases();
+      end
       "corner_split", "corner_deep", "limit_active", "doclimit_full", "dedup_wrap", "pred_random", "table_fault": gx_corner_tests::start(env, name);
       "drain", "reset", "random_init", "counters", "seq_wrap", "axil_bp": gx_tests_ctl::dispatch(env, name);
       "loop_lanes", "loop_overlap", "loop_exception", "loop_end", "loop_reset", "loop_review", "ingress_drain", "ingress_rate", "ingress_gap":
@@ -496,6 +504,10 @@ class gx_tests;
     int skipped = 0;
     int fd;
     void'($value$plusargs("GX_CASES_DIR=%s", dir));
+    void'($value$plusargs("GX_LATENCY_CASES=%s", latency_cases));
+    if (latency_cases != "skip" && latency_cases != "only")
+      $fatal(1, "GX_LATENCY_CASES must be skip or only, not %s", latency_cases);
+    latency_skipped = 0;
     void'($value$plusargs("GX_WORK_DIR=%s", work_dir));
     list_file = $sformatf("%s/gx_case_files_%0d.txt", work_dir, seed);
     if ($system($sformatf("mkdir -p %s && ls -1 %s/*.case > %s", work_dir, dir, list_file)) != 0)
@@ -519,8 +531,12 @@ class gx_tests;
       end
     end
     env.wait_results();
-    $display("%0d case files replayed, %0d skipped because they are written for the other build",
-             files.size() - skipped, skipped);
+    if (files.size() == skipped)
+      env.scoreboard.note_failure($sformatf("none of the %0d case files ran", files.size()));
+    $display("%0d case files replayed, %0d skipped: %0d written for the other build, %0d %s",
+             files.size() - skipped, skipped, skipped - latency_skipped, latency_skipped,
+             latency_cases == "skip" ? "with a latency limit, which the latency_cases test runs" :
+                                       "without a latency limit");
   endtask
 
   function string chomp(string s);
@@ -579,6 +595,11 @@ class gx_tests;
     parse_case(file, queries, set_text, limit, doc, want, for_this_build, latency);
     ran = for_this_build;
     if (!for_this_build) return;
+    if ((latency >= 0) != (latency_cases == "only")) begin
+      ran = 0;
+      latency_skipped++;
+      return;
+    end
 
     // Reload only when the query set or the limit changes
     if (!have_set || set_text != loaded_text || limit != env.doc_limit) env.wait_results();
