@@ -235,8 +235,11 @@ that word.
 ``ingress_rate`` sends payment documents as whole beats, one every four
 cycles in the small build and one a cycle in the large build, with a pause of
 2 to 4 idle cycles after a fifth of the beats. It reports the input bytes per
-cycle outside the pauses, which must be at least 0.9 in the small build. The
-large build's figure is reported only.
+cycle outside the pauses, which must be at least 0.9 in the small build. In
+the small build it then leaves 2 to 4 idle cycles after every beat, which
+offers one beat every four cycles on average, and the input bytes per cycle
+over the whole run must be at least 0.9. The large build's figure is reported
+only.
 
 ``ingress_gap`` sends 64 short documents that each end on a full beat, with a
 continuous source, and reports the cycles from each ``tlast`` handshake to the

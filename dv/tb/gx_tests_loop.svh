@@ -851,7 +851,7 @@ class gx_loop_tests;
     progress_line("DRAIN with results owed");
   endtask
 
-  // A paced source with short pauses: lexer work in bytes per cycle outside the pauses
+  // Sources at the unit's rate with short pauses, in input bytes per cycle of lexer work
   task ingress_rate();
     int period = env.small_build ? 4 : 1;
     gx_bytes_t docs[$];
@@ -864,20 +864,38 @@ class gx_loop_tests;
     load(queries, "spread");
     env.driver.set_stimulus(0, 0, 0, 0);
     env.monitor.backpressure_percent = 0;
+
+    // Pace one beat every period cycles, and pause 2 to 4 cycles after a fifth of the beats
     env.driver.set_pacing(period, 20, 2, 4);
     env.driver.clear_figures();
     foreach (docs[i]) void'(env.send(docs[i], $sformatf("paced %0d", i)));
     env.wait_results();
-    env.driver.set_pacing(0, 0, 2, 4);
     cycles = env.driver.last_cycle - env.driver.first_cycle + 1;
     rate = real'(env.driver.bytes_sent) / real'(cycles - env.driver.pause_total);
     $display(
-        "ingress: %0d bytes in %0d cycles with %0d pause cycles, one beat every %0d cycles: %.3f bytes a cycle of lexer work",
+        "ingress: %0d bytes in %0d cycles with %0d pause cycles, one beat every %0d cycles: %.3f bytes a cycle of lexer work outside the pauses",
         env.driver.bytes_sent, cycles, env.driver.pause_total, period, rate);
     if (env.small_build && rate < 0.9)
-      fail($sformatf("paced source: %.3f bytes a cycle, below 0.9", rate));
-    if (!env.small_build)
+      fail($sformatf("paced source: %.3f bytes a cycle outside the pauses, below 0.9", rate));
+
+    // Leave 2 to 4 idle cycles after every beat, one beat every four cycles on average
+    if (env.small_build) begin
+      env.driver.set_pacing(1, 100, 2, 4);
+      env.driver.clear_figures();
+      foreach (docs[i]) void'(env.send(docs[i], $sformatf("jittered %0d", i)));
+      env.wait_results();
+      cycles = env.driver.last_cycle - env.driver.first_cycle + 1;
+      rate = real'(env.driver.bytes_sent) / real'(cycles);
+      $display(
+          "ingress: %0d bytes in %0d cycles, 2 to 4 idle cycles after every beat (%.3f bytes a cycle offered): %.3f bytes a cycle of lexer work",
+          env.driver.bytes_sent, cycles,
+          real'(env.driver.bytes_sent) / real'(env.driver.bytes_sent / 4 + env.driver.pause_total),
+          rate);
+      if (rate < 0.9) fail($sformatf("jittered source: %.3f bytes a cycle, below 0.9", rate));
+    end else begin
       $display("ingress: the large build's figure is reported only, the 0.9 target is the small build's");
+    end
+    env.driver.set_pacing(0, 0, 2, 4);
   endtask
 
   // Back-to-back short documents: cycles from one tlast handshake to the next first beat
