@@ -94,6 +94,9 @@ everything. A top-level test is chosen by ``+GX_TEST=name`` and seeded by
      - Folder of the case files
    * - ``GX_WATCHDOG``
      - Cycles without progress before the test is stopped
+   * - ``GX_NUMBERING``
+     - How the compiler numbers the states: ``spread`` (the default),
+       ``in_order`` or ``one_lane`` (see below)
 
 A test prints its progress as it runs and ends with the line
 ``N passed, N failed``. The runner takes that line as the verdict, and any
@@ -121,7 +124,10 @@ Tests
        a short ``DOC_LIMIT``. It lists any MALFORMED code or OVERFLOW limit
        that the campaign missed
    * - ``cases``
-     - Replays the directed case files (see below)
+     - Replays the directed case files (see below), except those with a
+       latency limit
+   * - ``latency_cases``
+     - Replays only the case files with a latency limit
    * - ``payment``
      - The performance measurement on the payment corpus
    * - ``corner_split``, ``corner_deep``
@@ -191,8 +197,9 @@ Latency and step checks
 
 The scoreboard measures every document from the handshake of its ``tlast``
 beat to the handshake of its result header. A case file can set a limit with
-a ``latency`` line, and the case then runs alone with no output backpressure.
-The ``r16_*`` cases use 48 cycles in the large build.
+a ``latency`` line, and the case then runs alone with no output backpressure
+in the ``latency_cases`` test, which the ``cases`` test leaves out. The
+``r16_*`` cases use 48 cycles in the large build.
 
 The ``loop_*`` tests compare the parent set size that the design's step
 monitor reports for every start tag with the compiler's counter, and fail when
@@ -228,8 +235,11 @@ that word.
 ``ingress_rate`` sends payment documents as whole beats, one every four
 cycles in the small build and one a cycle in the large build, with a pause of
 2 to 4 idle cycles after a fifth of the beats. It reports the input bytes per
-cycle outside the pauses, which must be at least 0.9 in the small build. The
-large build's figure is reported only.
+cycle outside the pauses, which must be at least 0.9 in the small build. In
+the small build it then leaves 2 to 4 idle cycles after every beat, which
+offers one beat every four cycles on average, and the input bytes per cycle
+over the whole run must be at least 0.9. The large build's figure is reported
+only.
 
 ``ingress_gap`` sends 64 short documents that each end on a full beat, with a
 continuous source, and reports the cycles from each ``tlast`` handshake to the

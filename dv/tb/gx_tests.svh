@@ -4,6 +4,10 @@ class gx_tests;
   gx_env env;
   int unsigned seed;
 
+  // Case files with a latency line run only in the latency_cases test
+  string latency_cases = "skip";
+  int latency_skipped;
+
   function new(gx_env env, int unsigned seed);
     this.env  = env;
     this.seed = seed;
@@ -49,6 +53,10 @@ class gx_tests;
       "payment": payment();
       "malformed": malformed();
       "cases": cases();
+      "latency_cases": begin
+        latency_cases = "only";
+        cases();
+      end
       "corner_split", "corner_deep", "limit_active", "doclimit_full", "dedup_wrap", "pred_random", "table_fault": gx_corner_tests::start(env, name);
       "drain", "reset", "random_init", "counters", "seq_wrap", "axil_bp": gx_tests_ctl::dispatch(env, name);
       "loop_lanes", "loop_overlap", "loop_exception", "loop_end", "loop_reset", "loop_review", "ingress_drain", "ingress_rate", "ingress_gap":
@@ -125,16 +133,25 @@ class gx_tests;
     env.axil.forget_stage();
     env.check_reg('h11C, 7, "CNT_REJECTED");
 
-    // Check that the last bucket of the last bank and the last state header are taken
+    // Check that the last bucket of the last bank and the last state header are taken. The
+    // header is written as zero first, because a table holds unknown values until loaded.
     begin
       bit [511:0] data;
+      gx_tbl_entry_t last_header;
       int resp;
       env.axil.read_entry(GX_SEL_TRANS, env.sizes.nfa_banks * env.sizes.trans_buckets - 1, data,
                           resp);
       if (resp != GX_RESP_OKAY)
         env.scoreboard.note_failure($sformatf("read of the last transition bucket got %0d", resp));
-      env.axil.read_entry(GX_SEL_HDR, env.sizes.states - 1, data, resp);
+      last_header.sel  = GX_SEL_HDR;
+      last_header.addr = env.sizes.states - 1;
+      last_header.data = '0;
+      env.axil.write_entry(last_header, resp);
+      env.axil.written[(longint'(GX_SEL_HDR) << 32) | longint'(env.sizes.states - 1)] = '0;
       if (resp != GX_RESP_OKAY)
+        env.scoreboard.note_failure($sformatf("write of the last state header got %0d", resp));
+      env.axil.read_entry(GX_SEL_HDR, env.sizes.states - 1, data, resp);
+      if (resp != GX_RESP_OKAY || data != 0)
         env.scoreboard.note_failure($sformatf("read of the last state header got %0d", resp));
       env.axil.forget_stage();
     end
@@ -487,6 +504,10 @@ class gx_tests;
     int skipped = 0;
     int fd;
     void'($value$plusargs("GX_CASES_DIR=%s", dir));
+    void'($value$plusargs("GX_LATENCY_CASES=%s", latency_cases));
+    if (latency_cases != "skip" && latency_cases != "only")
+      $fatal(1, "GX_LATENCY_CASES must be skip or only, not %s", latency_cases);
+    latency_skipped = 0;
     void'($value$plusargs("GX_WORK_DIR=%s", work_dir));
     list_file = $sformatf("%s/gx_case_files_%0d.txt", work_dir, seed);
     if ($system($sformatf("mkdir -p %s && ls -1 %s/*.case > %s", work_dir, dir, list_file)) != 0)
@@ -510,8 +531,12 @@ class gx_tests;
       end
     end
     env.wait_results();
-    $display("%0d case files replayed, %0d skipped because they are written for the other build",
-             files.size() - skipped, skipped);
+    if (files.size() == skipped)
+      env.scoreboard.note_failure($sformatf("none of the %0d case files ran", files.size()));
+    $display("%0d case files replayed, %0d skipped: %0d written for the other build, %0d %s",
+             files.size() - skipped, skipped, skipped - latency_skipped, latency_skipped,
+             latency_cases == "skip" ? "with a latency limit, which the latency_cases test runs" :
+                                       "without a latency limit");
   endtask
 
   function string chomp(string s);
@@ -570,6 +595,11 @@ class gx_tests;
     parse_case(file, queries, set_text, limit, doc, want, for_this_build, latency);
     ran = for_this_build;
     if (!for_this_build) return;
+    if ((latency >= 0) != (latency_cases == "only")) begin
+      ran = 0;
+      latency_skipped++;
+      return;
+    end
 
     // Reload only when the query set or the limit changes
     if (!have_set || set_text != loaded_text || limit != env.doc_limit) env.wait_results();
