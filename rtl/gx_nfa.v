@@ -59,8 +59,9 @@ module gx_nfa (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SPW = GX_SPW;
-  localparam NSTEP = 4;
-  localparam STEP_W = 2;
+  localparam NSTEP = 2;
+  localparam STEP_W = 1;
+  localparam LAUNCH_AHEAD = 2;
   localparam SLOTS = 12;
   localparam GROUP_W = SLOTS * GX_TGT_W;
   localparam NPRED = 32;
@@ -233,9 +234,23 @@ module gx_nfa (
   // A step launches only while the stack takes operations, because one that starts behind a
   // stalled back would only carry that stall in its own time
   wire gx_nfa_back_stalled = gx_nfa_op_valid && !gx_stk_op_ready;
+
+  // A document's root step waits until the back has finished the document before, for the
+  // same reason: it would otherwise carry that document's last pops and its end
+  wire gx_nfa_root_wait = gx_nfa_fr_depth_q == {GX_DEPTH_W{1'b0}} &&
+      gx_nfa_ends_owed_q != {OWE_W{1'b0}};
+  // Steps launched and not yet closed by the collector
+  reg [2:0] gx_nfa_open_steps;
+  always @* begin
+    gx_nfa_open_steps = 3'd0;
+    for (i = 0; i < NSTEP; i = i + 1) gx_nfa_open_steps = gx_nfa_open_steps + gx_nfa_pb_busy_q[i];
+  end
+  wire gx_nfa_ahead_ok = gx_nfa_open_steps < LAUNCH_AHEAD;
+
   wire gx_nfa_launch = gx_nfa_ev_start && (!gx_nfa_fr_drop_q || gx_nfa_pre_read_q) &&
+      gx_nfa_ahead_ok &&
       !gx_nfa_is_active_q && !gx_nfa_pb_busy_q[gx_nfa_fr_s] && gx_nfa_bq_room &&
-      !gx_nfa_parent_open && !gx_nfa_back_stalled;
+      !gx_nfa_parent_open && !gx_nfa_back_stalled && !gx_nfa_root_wait;
   wire gx_nfa_fr_dropped_start = gx_nfa_ev_start && gx_nfa_fr_drop_q && !gx_nfa_pre_read_q;
 
   // While a first child waits for its parent's commit, ask the stack for the parent words

@@ -54,8 +54,8 @@ module gx_nfa_col (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SPW = GX_SPW;
-  localparam NSTEP = 4;
-  localparam STEP_W = 2;
+  localparam NSTEP = 2;
+  localparam STEP_W = 1;
   localparam SLOTS = 12;
   localparam GROUP_W = SLOTS * GX_TGT_W;
   localparam GI_W = 4;

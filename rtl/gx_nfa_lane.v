@@ -43,8 +43,8 @@ module gx_nfa_lane (
   localparam SPW = GX_SPW;
   localparam BANKS = GX_NBANKS / GX_LANES;
   localparam LANE_W = GX_NBANK_W - ((BANKS == 2) ? 1 : 0);
-  localparam NSTEP = 4;
-  localparam STEP_W = 2;
+  localparam NSTEP = 2;
+  localparam STEP_W = 1;
   localparam SLOTS = 12;
   localparam GROUP_W = SLOTS * GX_TGT_W;
   localparam IQ_DEPTH = 8;

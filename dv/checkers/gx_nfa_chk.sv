@@ -5,7 +5,8 @@ module gx_nfa_chk #(
     parameter SPW = 8,
     parameter LANES = 8,
     parameter DBANKS = 8,
-    parameter NSTEP = 4,
+    parameter NSTEP = 2,
+    parameter STEP_W = 1,
     parameter USED_W = 14
 ) (
     input wire clk,
@@ -39,13 +40,13 @@ module gx_nfa_chk #(
     input wire gx_nfa_rd_req,
     input wire gx_nfa_fr_newest_q,
     input wire gx_nfa_launch,
-    input wire [1:0] gx_nfa_launch_step,
+    input wire [STEP_W-1:0] gx_nfa_launch_step,
     input wire gx_nfa_is_active_q,
     input wire gx_nfa_is_stk_q,
     input wire gx_nfa_is_take,
     input wire gx_nfa_is_finish,
     input wire [SPW-1:0] gx_nfa_is_mask_q,
-    input wire [1:0] gx_nfa_is_step_q,
+    input wire [STEP_W-1:0] gx_nfa_is_step_q,
     input wire [NSTEP-1:0] gx_nfa_pb_busy_q,
     input wire [3:0] gx_nfa_commits_owed_q,
     input wire [3:0] gx_nfa_ends_owed_q,
@@ -60,7 +61,7 @@ module gx_nfa_chk #(
     input wire [3:0] gx_nfa_oc_count_q,
     input wire [3:0] gx_nfa_rs_count_q,
     input wire gx_nfa_step_close,
-    input wire [1:0] gx_nfa_take_step,
+    input wire [STEP_W-1:0] gx_nfa_take_step,
     input wire gx_nfa_resolve,
     input wire gx_nfa_oc_commit,
     input wire [USED_W-1:0] gx_nfa_set_size,
@@ -321,9 +322,9 @@ module gx_nfa_chk #(
   int worst_slack_q;
 
   wire [LANES-1:0] lane_probe;
-  wire [1:0] lane_probe_step[0:LANES-1];
+  wire [STEP_W-1:0] lane_probe_step[0:LANES-1];
   wire [LANES-1:0] lane_fire;
-  wire [1:0] lane_fire_step[0:LANES-1];
+  wire [STEP_W-1:0] lane_fire_step[0:LANES-1];
   generate
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_probe
       assign lane_probe[gl] = g_lane[gl].u_lane.gx_nfa_probe;
@@ -447,6 +448,7 @@ bind gx_nfa gx_nfa_chk #(
     .LANES(GX_LANES),
     .DBANKS(GX_DBANKS),
     .NSTEP(NSTEP),
+    .STEP_W(STEP_W),
     .USED_W(USED_W)
 ) u_gx_nfa_chk (
     .clk(clk),
