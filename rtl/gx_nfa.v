@@ -659,7 +659,8 @@ module gx_nfa (
   reg [GX_TBUCKET_W-1:0] gx_nfa_lt_pick;
   always @* begin
     gx_nfa_lt_pick = {GX_TBUCKET_W{1'b0}};
-    for (l = 0; l < GX_LANES; l = l + 1) if (gx_nfa_lt_lane == l[GX_NBANK_W-1:0]) gx_nfa_lt_pick = gx_nfa_lt_rdata[l];
+    for (l = 0; l < GX_LANES; l = l + 1)
+    if (gx_nfa_lt_lane == l[GX_NBANK_W-1:0]) gx_nfa_lt_pick = gx_nfa_lt_rdata[l];
   end
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -694,9 +695,7 @@ module gx_nfa (
           gx_nfa_tb_state_q <= TB_ACK;
           gx_nfa_tbl_ack <= 1'b1;
           if (!gx_nfa_lt_we)
-            gx_nfa_tbl_rdata <= {
-              {(GX_TBL_DATA_W - GX_TBUCKET_W) {1'b0}}, gx_nfa_lt_pick
-            };
+            gx_nfa_tbl_rdata <= {{(GX_TBL_DATA_W - GX_TBUCKET_W) {1'b0}}, gx_nfa_lt_pick};
         end
         default:  gx_nfa_tb_state_q <= TB_IDLE;
       endcase

@@ -212,8 +212,8 @@ module gx_nfa_col (
   reg [GI_W-1:0] gx_nfa_next_slot;
   always @* begin
     for (l = 0; l < GX_LANES; l = l + 1) begin
-      gx_nfa_grp_l = gx_nfa_hd_group[l*GROUP_W+:GROUP_W];
-      gx_nfa_acc_l = gx_nfa_hd_acc[l*SLOTS+:SLOTS];
+      gx_nfa_grp_l  = gx_nfa_hd_group[l*GROUP_W+:GROUP_W];
+      gx_nfa_acc_l  = gx_nfa_hd_acc[l*SLOTS+:SLOTS];
       gx_nfa_grp2_l = gx_nfa_hd2_group[l*GROUP_W+:GROUP_W];
       gx_nfa_acc2_l = gx_nfa_hd2_acc[l*SLOTS+:SLOTS];
       for (i = 0; i < SLOTS; i = i + 1) begin
@@ -335,8 +335,7 @@ module gx_nfa_col (
     gx_nfa_after_empty = gx_nfa_is_done[gx_nfa_cmd_step_id];
     for (l = 0; l < GX_LANES; l = l + 1) begin
       for (i = 0; i < SLOTS; i = i + 1) begin
-        gx_nfa_hd_rem[i] = gx_nfa_hd_group[l*GROUP_W+i*GX_TGT_W] &&
-            !gx_nfa_take_mask[l*2*SLOTS+i];
+        gx_nfa_hd_rem[i] = gx_nfa_hd_group[l*GROUP_W+i*GX_TGT_W] && !gx_nfa_take_mask[l*2*SLOTS+i];
         gx_nfa_hd2_rem[i] = gx_nfa_hd2_group[l*GROUP_W+i*GX_TGT_W] &&
             !gx_nfa_take_mask[l*2*SLOTS+SLOTS+i];
       end
@@ -469,7 +468,7 @@ module gx_nfa_col (
   );
 
   // Queue pointers and back control
-  reg [CR_W-1:0] gx_nfa_credit_q;
+  reg  [CR_W-1:0] gx_nfa_credit_q;
   wire [CR_W-1:0] gx_nfa_credit_sum = gx_nfa_credit_q + gx_nfa_resolve + gx_nfa_start_drop;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -533,7 +532,7 @@ module gx_nfa_col (
       end
 
       gx_nfa_credit_ret <= gx_nfa_credit_sum != {CR_W{1'b0}};
-      gx_nfa_credit_q <= gx_nfa_credit_sum - (gx_nfa_credit_sum != {CR_W{1'b0}});
+      gx_nfa_credit_q   <= gx_nfa_credit_sum - (gx_nfa_credit_sum != {CR_W{1'b0}});
     end
   end
 

@@ -116,7 +116,7 @@ module gx_nfa_lane (
 
   // A state can skip the empty queue and go straight to the header read
   always @* begin
-    gx_nfa_iq_first = {SPW{1'b0}};
+    gx_nfa_iq_first  = {SPW{1'b0}};
     gx_nfa_byp_state = {GX_STATE_W{1'b0}};
     for (i = SPW - 1; i >= 0; i = i - 1) begin
       if (gx_nfa_iq_want[i]) begin
@@ -149,7 +149,7 @@ module gx_nfa_lane (
   reg gx_nfa_h1_v, gx_nfa_h2_v;
   reg [GX_STATE_W-1:0] gx_nfa_h1_state, gx_nfa_h2_state;
   reg [STEP_W-1:0] gx_nfa_h1_step, gx_nfa_h2_step;
-  reg  [3:0] gx_nfa_pq_count_q;
+  reg [3:0] gx_nfa_pq_count_q;
   wire [4:0] gx_nfa_pq_used = {1'b0, gx_nfa_pq_count_q} + gx_nfa_h1_v + gx_nfa_h2_v;
   wire gx_nfa_in_room = gx_nfa_pq_used < PQ_DEPTH;
   assign gx_nfa_byp = gx_nfa_iq_empty && gx_nfa_iq_push && gx_nfa_iq_want != {SPW{1'b0}} &&
@@ -307,8 +307,7 @@ module gx_nfa_lane (
   wire [4*GX_TGT_W-1:0] gx_nfa_pq_direct = gx_nfa_pq_head[STEP_W+GX_STATE_W+:4*GX_TGT_W];
   wire gx_nfa_pq_pn = gx_nfa_pq_head[STEP_W+GX_STATE_W+4*GX_TGT_W];
   wire gx_nfa_pq_pw = gx_nfa_pq_head[STEP_W+1+GX_STATE_W+4*GX_TGT_W];
-  wire [GX_TBKT_W-1:0] gx_nfa_pq_bkt_n =
-      gx_nfa_pq_head[STEP_W+2+GX_STATE_W+4*GX_TGT_W+:GX_TBKT_W];
+  wire [GX_TBKT_W-1:0] gx_nfa_pq_bkt_n = gx_nfa_pq_head[STEP_W+2+GX_STATE_W+4*GX_TGT_W+:GX_TBKT_W];
   wire [GX_TBKT_W-1:0] gx_nfa_pq_bkt_w =
       gx_nfa_pq_head[STEP_W+2+GX_STATE_W+4*GX_TGT_W+GX_TBKT_W+:GX_TBKT_W];
 
@@ -434,7 +433,7 @@ module gx_nfa_lane (
   wire [4*GX_TGT_W-1:0] gx_nfa_p_direct =
       (gx_nfa_cs_pick_v || gx_nfa_hq_sub) ? {4 * GX_TGT_W{1'b0}} : gx_nfa_hq_direct;
 
-  assign gx_nfa_bkt_re = gx_nfa_p_v && gx_nfa_p_probe;
+  assign gx_nfa_bkt_re   = gx_nfa_p_v && gx_nfa_p_probe;
   assign gx_nfa_bkt_addr = gx_nfa_p_bkt;
   assign gx_nfa_bkt_bank = (BANKS == 2) ? gx_nfa_p_state[LANE_W] : 1'b0;
 
@@ -616,7 +615,7 @@ module gx_nfa_lane (
 
   // Head of the collected step with its taken slots removed
   reg [GROUP_W-1:0] gx_nfa_hd;
-  reg [SLOTS-1:0] gx_nfa_hd_rem;
+  reg [  SLOTS-1:0] gx_nfa_hd_rem;
   always @* begin
     gx_nfa_hd = gx_nfa_of_q[gx_nfa_take_step][gx_nfa_of_rd_q[gx_nfa_take_step]];
     for (i = 0; i < SLOTS; i = i + 1) begin
@@ -628,9 +627,9 @@ module gx_nfa_lane (
       ((gx_nfa_hd_rem & ~gx_nfa_take_mask[SLOTS-1:0]) == {SLOTS{1'b0}});
 
   // Group after the head, which the collector reads once the head is nearly taken
-  wire [OF_IW-1:0] gx_nfa_of_rd2 = gx_nfa_of_rd_q[gx_nfa_take_step] + 1'b1;
+  wire [  OF_IW-1:0] gx_nfa_of_rd2 = gx_nfa_of_rd_q[gx_nfa_take_step] + 1'b1;
   wire [GROUP_W-1:0] gx_nfa_hd2 = gx_nfa_of_q[gx_nfa_take_step][gx_nfa_of_rd2];
-  reg [SLOTS-1:0] gx_nfa_hd2_rem;
+  reg  [  SLOTS-1:0] gx_nfa_hd2_rem;
   always @* begin
     for (i = 0; i < SLOTS; i = i + 1) gx_nfa_hd2_rem[i] = gx_nfa_hd2[i*GX_TGT_W];
   end

@@ -128,7 +128,7 @@ module gx_nfa_out (
   end
 
   // Count and place the staged entries
-  reg [NP_W-1:0] gx_nfa_npush;
+  reg [ NP_W-1:0] gx_nfa_npush;
   reg [AQ_IW-1:0] gx_nfa_aq_idx[0:SPW-1];
   always @* begin
     gx_nfa_npush = {{(NP_W - 1) {1'b0}}, gx_nfa_ev_push_s1};

@@ -4,45 +4,82 @@ gx_nfa NFA step engine
 ``gx_nfa`` takes the tag events of ``gx_prd``, steps the NFA once per
 ``START`` and sends accept events to ``gx_res``. Together with ``gx_stk``,
 which holds the active sets, it forms the only loop of the block. The unit is
-split into ``gx_nfa`` (event front, issue stage, collector, outcome queue and
-table bus), ``gx_nfa_lane`` (header and transition banks with their probe
-pipeline) and ``gx_nfa_out`` (accept queue and output register). The large
-build has two lanes, lane ``b`` owning the header and transition banks of the
-states whose low bit is ``b``. The small build has one
-lane that owns both banks.
+split into four modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``gx_nfa``
+     - Event front, predicate banks, issue stage, parent cache, table bus and
+       idle flag
+   * - ``gx_nfa_lane``
+     - Issue queue, header and transition banks and probe pipeline of one lane,
+       with its output FIFOs
+   * - ``gx_nfa_col``
+     - Command queue, collector, operation register, outcome queue and the
+       document-end rule
+   * - ``gx_nfa_out``
+     - Accept queue, repeat filter and output register
+
+The large build has eight lanes and the small build one. State ``s`` belongs
+to NFA bank ``s mod GX_NBANKS`` and to lane ``s mod GX_LANES``, so each lane of
+the large build owns one header bank and one transition bank, and the lane of
+the small build owns both of its two banks.
 
 Step flow
 ---------
 
-A step passes four parts of the unit in order.
+A step passes five parts of the unit in order.
 
-#. The front takes the ``PRED`` items of a start tag into one of two
-   predicate banks (32 IDs each, with the element symbol) and launches the
-   step at its ``START``. It sends a step command to the back and a read
-   request to ``gx_stk`` for the parent segment, or issues the start state
-   itself when the parent is depth zero.
-#. The issue stage takes parent words from ``gx_stk`` (four states a word in
-   the large build, two in the small) and hands each state to the lane of its
-   low bit, one state per lane and cycle.
+#. The front collects the ``PRED`` items of a start tag in the predicate bank
+   of the next step (32 IDs and the element symbol) and launches the step at
+   its ``START``. It pushes a step command to the back and asks ``gx_stk`` for
+   the parent segment, takes it from the parent cache, or issues the start
+   state itself when the parent is depth zero.
+#. The issue stage takes one parent word of ``GX_SPW`` states a cycle and
+   writes every state of the word into the issue queue of its lane in the same
+   cycle. A word is taken when every lane has room for its share of it.
 #. Each lane reads the state's header, builds the direct targets and probe
-   keys, hashes the keys and walks the transition buckets.
-#. The back (collector) takes the targets of the oldest step from the lanes,
-   up to ``2 * GX_LANES`` a cycle, sends every target below ``ACCEPT_COUNT``
-   to the accept queue and, for a non-empty element, the targets to
-   ``gx_stk`` as append operations. The last append carries the commit.
+   keys, hashes the keys and walks the transition buckets of its own bank.
+#. The collector takes the targets of the oldest open step from the lanes'
+   output FIFOs, up to ``GX_SPW`` a cycle, and sends them to ``gx_stk`` as
+   append operations. The first carries ``begin`` and the last ``commit``.
+   Targets below ``ACCEPT_COUNT`` also go to the accept queue.
+#. The outcome queue resolves each closed step in order when ``gx_stk``
+   answers its commit, returns the step's credit and raises a failure.
 
-Steps issue in order and at most two are in flight in the lanes, one per
-predicate bank. A step launches as soon as the previous one has issued its
-last parent state and the predicate bank of the step before that is free, so
-its lane work overlaps the previous step's tail. When the parent is the
-segment that the previous step is still writing, the read request is marked
-live and ``gx_stk`` streams each word once it is written.
+Steps issue, close and resolve in order. Two steps can be open at once, one
+per predicate bank and step tag, so a step's lane work overlaps the
+collection of the step before it. A step launches when the issue stage has
+finished the previous one and at most one other step is open. A step that
+launched further ahead would only wait for the collector and carry that wait
+in its own time.
 
-The issue stage keeps the words of the last parent segment it read in a
-parent cache of four words. A sibling whose parent is that segment (same
-depth, and no end tag or document end has popped it since) is issued from the
-cache without a stack read, which saves the read latency of about six cycles.
-A segment of more than four words is not cached.
+First children
+~~~~~~~~~~~~~~
+
+A first child (a start tag whose parent is the newest segment) launches in the
+cycle after its parent's commit operation has left the collector, so its step
+holds only its own work. While it waits at the head of the event queue, the
+front already sends the read request for the parent segment, marked live.
+``gx_stk`` serves the segment from its forwarding buffer as it is appended,
+and the words wait at its output until the child launches, so the child
+issues its first state one cycle after launch. A child whose read request
+has gone out launches even if its document fails meanwhile, so that the read
+is always drained.
+
+A document's root step waits until the back has sent the previous document's
+end, so that it does not carry that document's last pops.
+
+Parent cache
+~~~~~~~~~~~~
+
+The issue stage keeps the words of the last parent segment read from
+``gx_stk`` (up to 16 words). A sibling whose parent is that segment (same
+depth, and no pop of that depth or document end since) is issued from the
+cache, with the first word loaded at launch.
 
 Lane pipeline
 ~~~~~~~~~~~~~
@@ -53,100 +90,102 @@ Lane pipeline
    * - Stage
      - Registers
      - Work
+   * - Q
+     - issue queue (8 states)
+     - Take every state of the word that belongs to the lane. A state that
+       finds the queue empty goes straight to H0
    * - H0
      - RAM address
-     - Accept a parent state and read its header
+     - Read the state's header
    * - H1
      - ``gx_nfa_h1_*``
-     - Wait for the header, and compute the bucket of (state, element symbol)
-       and of (state, wildcard) with a CRC-32C XOR network
+     - Wait for the header, and hash (state, element symbol) and (state,
+       wildcard) with a CRC-32C XOR network
    * - H2
      - ``gx_nfa_h2_*``
      - Decode the header into the self target (marked), the descendant and
-       both wildcard children, and the two probe flags. Write the item to the
-       probe queue unless it issues from here (see P)
+       both wildcard children, and the two probe flags. Queue the item unless
+       it issues from here
    * - P
-     - probe queue, chain slots
-     - Issue one probe a cycle: a chain continuation first, else the next
-       probe of the queue head, else the item in H2 when the queue is empty.
-       An item with no probe passes as a slot that carries its direct
-       targets. P shares its cycle with H2 for an item that issues from H2
+     - probe queue (8), chain slots (4)
+     - Issue one probe a cycle: a chain continuation first, else the queue
+       head, else the item in H2
    * - R1
      - ``gx_nfa_r1_*``
      - Wait for the bucket
    * - R2
      - ``gx_nfa_r2_*``
      - Compare the four entries in parallel (valid, state, symbol, and the
-       predicate key against NONE and all 32 satisfied IDs), mask the eight
-       targets, flag the targets below ``ACCEPT_COUNT``, push the group of
-       twelve target slots to the output FIFO of the step's parity, and spawn
-       a continuation when the overflow bit is set
+       predicate key against NONE and all 32 satisfied IDs), flag the targets
+       below ``ACCEPT_COUNT``, push the group of twelve target slots to the
+       output FIFO of its step, and spawn a continuation on the overflow bit
 
-A probe reads one bucket every three cycles while it walks a chain, and the
-other probes of the lane keep flowing between its reads. Each lane holds up
-to four probes between P and R2, so the large build keeps eight in flight. When the 64th bucket
-of a walk still has its overflow bit set, the lane flags a table fault for
-the step's parity.
+A chain continuation reads the next bucket of the same bank, modulo
+``GX_TBKT``, and the other probes of the lane keep flowing between its reads.
+When the 64th bucket of a walk still has its overflow bit set, the lane flags
+a table fault for the step. Each lane keeps one output FIFO of eight groups per
+step tag, and stage P issues for a step only while that FIFO and the groups
+in flight for it fit. A work counter per step tag tells the collector when the
+lane holds no more work of the step.
 
-Each lane keeps two output FIFOs of eight groups, one per step parity, so the
-next step's groups never wait behind the previous step's chain walks. Stage P
-issues a slot of parity ``p`` only while the FIFO of ``p`` plus the slots in
-flight for ``p`` stays below five. A per-parity work counter tells the back
-when a lane holds no more work of a step.
+Collector
+~~~~~~~~~
 
-Back and accept events
-~~~~~~~~~~~~~~~~~~~~~~
+Each lane offers two candidates a cycle: the first two targets left in its
+head group, where the second avoids the first one's dedup bank when both are
+marked, or the head's last target and the first of the next group. Of the 16
+candidates (2 in the small build) the collector takes up to ``GX_SPW`` in
+order. A marked candidate is kept only when no earlier candidate of the same
+cycle is marked in the same dedup bank (state mod ``GX_DBANKS``), so an
+operation never carries two marked states of one bank. Each candidate is
+compared with every earlier one rather than through a chain across the
+lanes. The taken candidates are packed into the operation slots in order, and
+the operation register is the register between the lanes and ``gx_stk``.
 
-The back holds its current command in a register. For a step, the collector
-takes up to two targets a cycle from the FIFO head of each lane. When both
-are marked they must lie in different dedup banks (low state bit), and a
-marked target whose bank an earlier lane took in the same cycle waits for a
-later cycle, so an operation never carries two marked states of one bank. A
-non-empty step's first operation carries ``begin``, and the operation that
-takes its last targets carries ``commit``. An empty element's targets go to
-the accept queue only.
+The collector only runs while the accept queue, counted one cycle ahead, has
+room for two cycles of pushes.
 
-A closed step waits in the outcome queue for the commit response of
-``gx_stk`` (overflow flag and set size). Steps resolve in order, and a step
-whose response arrives while no earlier response is queued resolves in the
-same cycle. A resolved
-step returns its credit, and when it failed (table fault first, else ACTIVE
-overflow) it raises the document's exception once, with the offset of the
-``START``. Accepting targets are staged for a cycle and then written to the
-accept queue (32 entries), which feeds the output register. The collector
-only runs while the queue, counted one cycle ahead, has room for two cycles
-of pushes.
+Accept events and document ends
+-------------------------------
 
-An accepting state is sent at most once per document. The staging stage
-keeps one seen bit per accepting state (4,096 in the large build, 512 in the
-small, in flops), drops a target whose bit is set or that an earlier slot of
-the same cycle carries, sets the bits of the states it queues and clears all
-of them when the document's ``DOC_END`` passes. An accepting state that is
-also a descendant state stays active at every level below the element that
-reached it, and sibling elements reach the same states again, so most accept
-events repeat (three in four on the payment corpus of the top-level test), and
-``gx_res``, which takes about one event every two to three cycles there,
-would otherwise hold the collector back through the accept queue.
+An accepting state is sent at most once per document. The output stage keeps
+one seen bit per accepting state (4,096 in the large build, 512 in the
+small) and drops a target whose bit is set or that an earlier slot of the
+same cycle carries. It clears the bits when the document's ``DOC_END`` is
+queued.
 
-The
-exception is sent ahead of the rest of the document's queued events, after
-which the output drops the document's accept events up to its ``DOC_END``. A
-``DOC_END`` is not sent while a step of its document is unresolved. After a
-failure the front drops the document's tag events up to ``DOC_END``,
-returning the credit of each dropped ``START`` at once.
+A document end sends its reset operation to ``gx_stk`` when it reaches the
+back, and then waits in a register of its own until the steps of its document
+have resolved. Only then is ``DOC_END`` queued for ``gx_res``. Meanwhile the
+collector goes on with the next document, but leaves its accepting targets in
+the lanes, so no accept event of the next document is queued ahead of the
+``DOC_END``. An upstream ``EXC`` waits until every earlier step has resolved,
+because one of them may still fail at a lower offset.
 
-An upstream ``EXC`` waits until every earlier step has resolved, because one
-of those may fail at a lower offset. ``DOC_END`` and ``EXC`` send a reset
-operation that returns ``gx_stk`` to depth zero.
+Failures are tied to documents by order, not by a document number. While a
+document end waits, every step that resolves belongs to that document, and
+otherwise to the document the back is working on. A failing step (table fault
+first, else ACTIVE overflow) raises the document's exception once. The output
+stage counts the ``DOC_END`` events in its queue, so a failure belongs to the
+document after the ``DOC_END`` events that were queued when it was raised. It
+sends the exception as soon as those have gone out, ahead of the document's
+queued accept events, and then drops the document's accept events up to its
+``DOC_END``. The front counts the document ends it has sent to the back that
+the back has not yet queued for the output. A failure raised while that count
+is zero belongs to the front's own document, and the front drops the rest of
+its tag events up to ``DOC_END``, returning the credit of each dropped
+``START`` at once. A second document's failure waits until the first one's
+exception has gone out.
+
+``gx_res`` takes one accept event a cycle.
 
 Hazards
 -------
 
-* Steps of the two parities share the lanes. The split output FIFOs and the
-  per-parity credit keep a chain walk of the older step from blocking the
-  newer one and the newer one from taking the older one's space.
-* A predicate bank is reused only after the step that used it has been
-  collected, so a lane never compares against a later step's predicates.
+* Steps of both tags share the lanes. The output FIFO per step tag keeps a
+  chain walk of one step from blocking the other one's groups.
+* A predicate bank is reused only after the collector has closed the step
+  that used it, so a lane never compares against a later step's predicates.
 * Two copies of one marked state never reach the dedup table in one
   operation. The collector defers the second to a later cycle, where the
   in-flight compare of ``gx_stk`` catches it.
@@ -160,30 +199,39 @@ Memories
    :header-rows: 1
 
    * - Memory
+     - Banks
      - Words x bits (large)
      - Words x bits (small)
      - Wrapper
-   * - Header bank, per low state bit
-     - 8,192 x 51
+   * - Header bank
+     - one per NFA bank
+     - 2,048 x 51
      - 1,024 x 42
      - ``gx_ram_1rw``
-   * - Transition bank, per low state bit
-     - 8,192 x 293
+   * - Transition bank
+     - one per NFA bank
+     - 2,048 x 293
      - 1,024 x 233
      - ``gx_ram_1rw``
 
-The probe queue (eight items per lane), chain slots (four per lane), output
-FIFOs, predicate banks, event queue (two), command queue (eight), outcome
-queue (four) and accept queue (32) are flops.
+The issue queues (8 states per lane), probe queues (8 items per lane), chain
+slots (4 per lane), output FIFOs (two step tags of eight groups per lane),
+predicate banks (two), event queue (two), parent cache (16 words), command
+queue (eight), outcome queue (eight) and accept queue (64 in the large build,
+32 in the small) are flops.
 
 Table bus
 ---------
 
-The unit answers selects 6 to 9. A request is registered and starts one RAM
-access in the next cycle, and ``ack`` is raised for one cycle four cycles
-after the request was first seen, with the entry zero-extended in ``rdata``.
-The request line is not sampled again before the cycle after ``ack``. Other
-selects get no ack and zero data.
+The unit answers selects 6 and 8. The header of state ``s`` (select 6,
+address ``s``) sits in bank ``s mod GX_NBANKS`` at row ``s / GX_NBANKS``, and
+transition bucket ``h`` of bank ``b`` (select 8, address ``b * GX_TBKT + h``)
+at row ``h`` of that bank. A request is registered with its lane, bank and
+row and starts one RAM access in the next cycle, and ``ack`` is raised for
+one cycle four cycles after the request was first seen, with the entry
+zero-extended in ``rdata``. The request line is not sampled again before the
+cycle after ``ack``. Other selects get no ack and zero data, and ``gx_csr``
+answers selects 7 and 9 with SLVERR.
 
 Interface to gx_stk
 -------------------
@@ -206,9 +254,10 @@ Interface to gx_stk
        this operation's appends
    * - ``gx_nfa_op_mask``, ``gx_nfa_op_marks``, ``gx_nfa_op_states``
      - out
-     - ``SPW``, ``SPW``, ``SPW * GX_STATE_W``
+     - ``GX_SPW``, ``GX_SPW``, ``GX_SPW * GX_STATE_W``
      - Targets to append. A marked target goes through dedup, and at most
-       one marked target per dedup bank may come in one operation
+       one marked target per dedup bank (state mod ``GX_DBANKS``) may come in
+       one operation
    * - ``gx_nfa_op_commit``
      - out
      - 1
@@ -238,93 +287,153 @@ Interface to gx_stk
      - Parent word handshake
    * - ``gx_stk_pw_mask``, ``gx_stk_pw_states``, ``gx_stk_pw_last``
      - in
-     - ``SPW``, ``SPW * GX_STATE_W``, 1
+     - ``GX_SPW``, ``GX_SPW * GX_STATE_W``, 1
      - Valid slots, states, and the segment's last word (possibly empty)
 
-``SPW`` is ``2 * GX_LANES``.
+A read request is a one-cycle pulse and comes only while no earlier read is
+in progress. A live request for a first child comes while its parent's last
+operations, up to and including the commit, may still be on their way, and
+``gx_nfa_pw_ready`` may stay low until the child launches. ``gx_stk`` serves
+such a read from its forwarding buffer and holds the words at its output.
 
 Budgets
 -------
 
-A step with one parent state and a few targets finishes about 11 cycles after
-its first issue. Back-to-back sibling steps with two parent states run at
-about one step every five cycles in the unit test (the sibling step rate
-case), limited by the two predicate banks. The lanes issue ``GX_LANES`` parent states a cycle, the collector
-takes ``2 * GX_LANES`` targets a cycle, and dedup takes one marked target per
-bank a cycle. A step therefore meets its bound of parent count plus 16 cycles
-while its targets per parent stay within those rates and its probes read one
-bucket each. Three cases can exceed it:
+The step bound is the parent count plus 16 cycles, from the cycle the step's
+first parent state enters a lane's header read to the cycle it resolves. A
+step with one parent state and a few targets resolves about 12 cycles after
+its first issue. A nesting level costs one step pipeline: the child launches
+one cycle after its parent's commit leaves the collector and issues one cycle
+later, and its first targets reach the collector five cycles after that.
+
+The lanes take one state a cycle each, the collector takes ``GX_SPW``
+targets a cycle and at most two from one lane, and dedup takes one marked
+target per bank a cycle. Because lane and dedup bank both follow the low
+state bits, a lane's own self-loop targets go through dedup one a cycle.
+Three cases exceed the bound:
 
 * Every further bucket of a chain adds three cycles to its step and to the
   step behind it.
-* A parent set with several marked targets per parent is limited by the two
-  dedup banks and by two targets per lane and cycle. The heavy fan-out case
-  of the unit test (five or more per parent) meets the bound with no cycle
-  to spare in the small build.
+* A start tag with many satisfied predicated targets on one key (a chain of
+  several buckets) or more than two targets per parent state in one lane.
 * The collector waits while the accept queue lacks room, so a step is late
   when ``gx_res`` falls behind the accept events of a document.
 
-In the unit test ``DOC_END`` leaves six cycles after it enters when no step
-of its document is in flight. Otherwise it waits for the document's last step
-to resolve, about twelve cycles after that step's ``START``.
+Figures on the payment corpus
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test TEST_ONLY=top_payment`` runs the corpus in both builds with no
+output backpressure and the input always valid. The figures below are from
+that target with ``GX_CREDITS`` at 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large (target)
+     - Small (target)
+   * - Throughput, bytes a cycle
+     - 2.33 (2.5)
+     - 0.999 (0.9)
+   * - Result header after the last beat
+     - 40 to 145 cycles, 94 of 96 documents over 48 (48)
+     - 40 to 47 cycles (48)
+   * - Steps past parent count plus 16
+     - 287 of 12,918, worst by 173 cycles (none)
+     - 0 of 13,221, worst slack 3 cycles (none)
+
+In the large build the accept events outrun ``gx_res``, whose queue then
+holds the collector back. With a ``gx_res`` that takes one event a cycle the
+same run gives 2.496 bytes a cycle, 33 late steps (worst by 35 cycles) and
+still 94 headers over 48 cycles. The step engine is then busy in almost every
+cycle: the collector takes targets in about 70% of the cycles (five a cycle
+on average), waits for the lanes in 16%, sends pops in 6% and waits for a
+first child's launch in 6%.
+
+Work credits
+~~~~~~~~~~~~
+
+The credits bound the start tags between ``gx_lex`` and a resolved step, and
+so the backlog at a document's last byte. They were sized with
+``top_payment_large`` and a ``gx_res`` that takes one event a cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``GX_CREDITS``
+     - Bytes a cycle
+     - Headers over 48 cycles
+     - Worst header
+   * - 3
+     - 1.28
+     - 12
+     - 53
+   * - 4
+     - 1.86
+     - 12
+     - 53
+   * - 5
+     - 2.27
+     - 32
+     - 71
+   * - 6
+     - 2.42
+     - 76
+     - 95
+   * - 8
+     - 2.50
+     - 94
+     - 137
+
+No value meets both targets, because the step engine runs the corpus at
+nearly its full rate and each start tag holds its credit from the lexer to
+its resolve. ``GX_CREDITS`` stays at 8, which keeps the throughput, and the
+latency target is missed.
 
 Idle flag
 ---------
 
 ``gx_nfa_idle`` is a register. It is set the cycle after the unit holds no
-event, step, operation, accept event, credit or table access, and it is
-cleared the cycle after a tag event is offered, so that it never reads idle
-while an event is entering the unit.
+event, step, operation, accept event, credit, waiting document end or table
+access, and it is cleared the cycle after a tag event is offered, so that it
+never reads idle while an event is entering the unit.
 
-Observation registers
----------------------
+Step timer
+----------
 
-These registers drive no logic. You read them hierarchically from a
-testbench for the step-cycle check.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Register
-     - Meaning
-   * - ``gx_nfa_obs_first_q``
-     - Pulse the cycle after a step issues its first parent state, or after
-       a step with an empty parent set finishes issuing
-   * - ``gx_nfa_obs_done_q``
-     - Pulse the cycle after a step resolves (last accept queued and last set
-       entry written)
-   * - ``gx_nfa_obs_count_q``
-     - Parent active count of the step of the last ``done`` pulse
-   * - ``gx_nfa_obs_probes_q``
-     - Probes the step made, one per (state, symbol) key, chain buckets not
-       counted
-   * - ``gx_nfa_obs_set_q``
-     - States appended to the next set (zero for an empty element)
-   * - ``gx_nfa_obs_doc_q``
-     - Document number modulo 16 of the step
-   * - ``gx_nfa_obs_cycles_q``
-     - Cycles of the step of the last ``done`` pulse, from its ``first``
-       pulse to its ``done`` pulse
-
-The unit stamps every step's first issue with a free-running 16-bit cycle
-count and keeps up to eight stamps in order, so the cycle figure is valid
-for steps of up to 65,535 cycles. The top-level testbench connects
-``gx_nfa_obs_done_q``, ``gx_nfa_obs_cycles_q`` and ``gx_nfa_obs_count_q`` to
-its progress hook, which checks every step against its parent count plus 16
-cycles without allowing for backpressure.
+The unit has no observation registers. The bound checker
+``dv/checkers/gx_nfa_chk.sv`` times every step from the unit's own
+handshakes: the launch, the words taken by the issue stage (the parent count),
+the first header read of the step in any lane (its start), the lanes' first
+bucket reads of each (state, symbol) key (its probes), the collector's close
+and the resolve with the commit response (its set size). It keeps the results
+of the last resolved step in ``step_done_q``, ``step_cycles_q``,
+``step_states_q``, ``step_probes_q``, ``step_set_q`` and ``step_doc_q`` for the
+testbenches, and counts late steps. The top-level testbench connects its
+progress hook to these. With ``+gx_nfa_trace_steps`` the checker prints every
+step with its launch, start, finish, close and resolve cycles.
 
 Verification
 ------------
 
 The unit testbench ``dv/unit/nfa`` drives ``gx_nfa`` with ``gx_stk``. You run
-it with the command at the top of its file list, once per build, and with
+it with ``make test TEST_ONLY=nfa_unit`` (both builds), and with
 ``GX_NFA_TB_GEN_W`` you choose the generation width of ``gx_stk`` (4 by
-default, so that the generation wraps inside documents). It writes small hand-built images through the table
-bus and compares the accept events of each document with the model's set of
-accepting states (each state once), and per step
-the parent count, set size and probe count, with a behavioural model of the
-step written from the interface specification. It checks the progress bound
-on every step, allowing cycles of accept backpressure and of a generation
-hold, and skips the check for steps in flight during a chain walk (it prints
-how many). The checker ``dv/checkers/gx_nfa_chk.sv`` holds the handshake,
-queue and pulse assertions.
+default, so that the generation wraps inside documents). It writes small
+hand-built images through the table bus in the banked addressing, and
+compares the accept events of each document with the model's set of
+accepting states (each state once), and per step the parent count, set size
+and probe count with a behavioural model of the step. It checks the progress
+bound on every step, allowing cycles of accept backpressure, and skips the
+check for steps in flight during a chain walk or a generation hold of
+``gx_stk`` (it prints how many). Besides the cases of the single-lane design
+it runs a tree whose last level has 81 states (64 in the small build) spread
+evenly over the lanes, the same tree with every state of the last level in
+lane 0, a table fault in one lane among overlapping steps, and an ACTIVE
+overflow with sibling steps in flight around it.
+
+The checker holds the handshake, queue, lane queue, credit and idle
+assertions, and checks that each accepting state is sent once per document,
+that nothing but ``DOC_END`` follows an exception, that an operation carries
+at most one marked state per dedup bank and that a first child launches only
+after its parent's commit has left.
