@@ -171,7 +171,7 @@ target.
        forwarding buffer, so a level costs one step pipeline
      - ``top_latency_cases_large`` (cases ``r16_nested_ending`` and
        ``r16_backlog_ending``, header within 48 cycles), latency histogram of
-       ``top_payment_large``. Missed at 59 and 161 cycles (known issue)
+       ``top_payment_large``. Missed at 58 and 160 cycles (known issue)
    * - R17
      - An element steps 129 states and keeps 12, and its first child (bound
        28) started from the parent's first written word and waited on the
