@@ -939,8 +939,8 @@ class gx_tests_ctl;
     int counters[$];
     int unused[$] = '{
         'h00C,
-        'h03C,
         'h054,
+        'h058,
         'h07C,
         'h08C,
         'h0BC,
@@ -991,6 +991,17 @@ class gx_tests_ctl;
     env.write_reg(GX_REG_TBL_SEL, GX_SEL_ACCEPT_MAP, GX_RESP_OKAY, "TBL_SEL");
     env.write_reg(GX_REG_TBL_ADDR, env.sizes.states, GX_RESP_OKAY, "TBL_ADDR");
     refuse(GX_REG_TBL_CMD, 2, "TBL_CMD");
+    env.write_reg(GX_REG_TBL_SEL, GX_SEL_TRANS, GX_RESP_OKAY, "TBL_SEL");
+    env.write_reg(GX_REG_TBL_ADDR, env.sizes.nfa_banks * env.sizes.trans_buckets, GX_RESP_OKAY,
+                  "TBL_ADDR");
+    refuse(GX_REG_TBL_CMD, 2, "TBL_CMD");
+
+    // Refuse the selects 7 and 9, which hold no table
+    env.write_reg(GX_REG_TBL_ADDR, 0, GX_RESP_OKAY, "TBL_ADDR");
+    env.write_reg(GX_REG_TBL_SEL, 7, GX_RESP_OKAY, "TBL_SEL");
+    refuse(GX_REG_TBL_CMD, 2, "TBL_CMD");
+    env.write_reg(GX_REG_TBL_SEL, 9, GX_RESP_OKAY, "TBL_SEL");
+    refuse(GX_REG_TBL_CMD, 1, "TBL_CMD");
     env.axil.forget_stage();
     env.set_doc_limit(300);
     env.enable();
@@ -1027,6 +1038,7 @@ class gx_tests_ctl;
     env.write_reg(GX_REG_ID, 32'h1234_5678, GX_RESP_OKAY, "ID");
     env.write_reg(GX_REG_BUILD, 32'h1234_5678, GX_RESP_OKAY, "BUILD");
     env.write_reg(GX_REG_CAP_QUERIES, 32'h1234_5678, GX_RESP_OKAY, "CAP_QUERIES");
+    env.write_reg(GX_REG_CAP_NFA_BANKS, 32'h1234_5678, GX_RESP_OKAY, "CAP_NFA_BANKS");
     env.write_reg(GX_REG_STATUS, 32'hFFFF_FFFF, GX_RESP_OKAY, "STATUS");
     foreach (unused[i]) begin
       env.write_reg(unused[i], 32'h1234_5678, GX_RESP_OKAY, $sformatf("unused 0x%03h", unused[i]));
