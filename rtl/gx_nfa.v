@@ -59,8 +59,9 @@ module gx_nfa (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SPW = GX_SPW;
-  localparam NSTEP = 4;
-  localparam STEP_W = 2;
+  localparam NSTEP = 2;
+  localparam STEP_W = 1;
+  localparam LAUNCH_AHEAD = 2;
   localparam SLOTS = 12;
   localparam GROUP_W = SLOTS * GX_TGT_W;
   localparam NPRED = 32;
@@ -233,9 +234,23 @@ module gx_nfa (
   // A step launches only while the stack takes operations, because one that starts behind a
   // stalled back would only carry that stall in its own time
   wire gx_nfa_back_stalled = gx_nfa_op_valid && !gx_stk_op_ready;
+
+  // A document's root step waits until the back has finished the document before, for the
+  // same reason: it would otherwise carry that document's last pops and its end
+  wire gx_nfa_root_wait = gx_nfa_fr_depth_q == {GX_DEPTH_W{1'b0}} &&
+      gx_nfa_ends_owed_q != {OWE_W{1'b0}};
+  // Steps launched and not yet closed by the collector
+  reg [2:0] gx_nfa_open_steps;
+  always @* begin
+    gx_nfa_open_steps = 3'd0;
+    for (i = 0; i < NSTEP; i = i + 1) gx_nfa_open_steps = gx_nfa_open_steps + gx_nfa_pb_busy_q[i];
+  end
+  wire gx_nfa_ahead_ok = gx_nfa_open_steps < LAUNCH_AHEAD;
+
   wire gx_nfa_launch = gx_nfa_ev_start && (!gx_nfa_fr_drop_q || gx_nfa_pre_read_q) &&
+      gx_nfa_ahead_ok &&
       !gx_nfa_is_active_q && !gx_nfa_pb_busy_q[gx_nfa_fr_s] && gx_nfa_bq_room &&
-      !gx_nfa_parent_open && !gx_nfa_back_stalled;
+      !gx_nfa_parent_open && !gx_nfa_back_stalled && !gx_nfa_root_wait;
   wire gx_nfa_fr_dropped_start = gx_nfa_ev_start && gx_nfa_fr_drop_q && !gx_nfa_pre_read_q;
 
   // While a first child waits for its parent's commit, ask the stack for the parent words
@@ -323,7 +338,11 @@ module gx_nfa (
   wire [GX_LANES-1:0] gx_nfa_lane_fault;
   wire [GX_LANES-1:0] gx_nfa_lane_busy;
   wire [GX_LANES-1:0] gx_nfa_take_valid;
-  wire [GX_LANES*SLOTS-1:0] gx_nfa_take_mask;
+  wire [GX_LANES*2*SLOTS-1:0] gx_nfa_take_mask;
+  wire [GX_LANES-1:0] gx_nfa_hd2_valid;
+  wire [GX_LANES-1:0] gx_nfa_hd2_double;
+  wire [GX_LANES*GROUP_W-1:0] gx_nfa_hd2_group;
+  wire [GX_LANES*SLOTS-1:0] gx_nfa_hd2_acc;
   reg gx_nfa_lt_req;
   reg gx_nfa_lt_trans;
   reg gx_nfa_lt_we;
@@ -348,11 +367,15 @@ module gx_nfa (
           .gx_nfa_accept_count(gx_csr_accept_count),
           .gx_nfa_take_step   (gx_nfa_take_step),
           .gx_nfa_take_valid  (gx_nfa_take_valid[gl]),
-          .gx_nfa_take_mask   (gx_nfa_take_mask[gl*SLOTS+:SLOTS]),
+          .gx_nfa_take_mask   (gx_nfa_take_mask[gl*2*SLOTS+:2*SLOTS]),
           .gx_nfa_hd_valid    (gx_nfa_hd_valid[gl]),
           .gx_nfa_hd_single   (gx_nfa_hd_single[gl]),
           .gx_nfa_hd_group    (gx_nfa_hd_group[gl*GROUP_W+:GROUP_W]),
           .gx_nfa_hd_acc      (gx_nfa_hd_acc[gl*SLOTS+:SLOTS]),
+          .gx_nfa_hd2_valid   (gx_nfa_hd2_valid[gl]),
+          .gx_nfa_hd2_double  (gx_nfa_hd2_double[gl]),
+          .gx_nfa_hd2_group   (gx_nfa_hd2_group[gl*GROUP_W+:GROUP_W]),
+          .gx_nfa_hd2_acc     (gx_nfa_hd2_acc[gl*SLOTS+:SLOTS]),
           .gx_nfa_pend_zero   (gx_nfa_pend_zero[gl]),
           .gx_nfa_fault       (gx_nfa_lane_fault[gl]),
           .gx_nfa_fault_clear (gx_nfa_step_close),
@@ -382,6 +405,10 @@ module gx_nfa (
       .gx_nfa_hd_single  (gx_nfa_hd_single),
       .gx_nfa_hd_group   (gx_nfa_hd_group),
       .gx_nfa_hd_acc     (gx_nfa_hd_acc),
+      .gx_nfa_hd2_valid  (gx_nfa_hd2_valid),
+      .gx_nfa_hd2_double (gx_nfa_hd2_double),
+      .gx_nfa_hd2_group  (gx_nfa_hd2_group),
+      .gx_nfa_hd2_acc    (gx_nfa_hd2_acc),
       .gx_nfa_pend_zero  (gx_nfa_pend_zero),
       .gx_nfa_lane_fault (gx_nfa_lane_fault),
       .gx_nfa_take_valid (gx_nfa_take_valid),
