@@ -171,7 +171,7 @@ target.
        forwarding buffer, so a level costs one step pipeline
      - ``top_latency_cases_large`` (cases ``r16_nested_ending`` and
        ``r16_backlog_ending``, header within 48 cycles), latency histogram of
-       ``top_payment_large``. Missed at 58 and 160 cycles (known issue)
+       ``top_payment_large``. Missed at 58 and 132 cycles (known issue)
    * - R17
      - An element steps 129 states and keeps 12, and its first child (bound
        28) started from the parent's first written word and waited on the
@@ -183,7 +183,7 @@ target.
        compared with the counter), step check of ``top_payment_*``. The
        parent and its child meet their bounds. The step before them, 12
        parent states with 117 predicated targets, takes 83 cycles (large)
-       and 102 (small) against 28 (known issue)
+       and 103 (small) against 28 (known issue)
    * - R18
      - Dedup banked like the lanes leaves the small build one bank. Three
        parents with five marked targets each need about 15 dedup cycles, a
@@ -191,8 +191,7 @@ target.
      - medium
      - Dedup has as many banks as lanes, and at least two
      - ``top_loop_review_small`` (three self-loop parents with five marked
-       targets each, step check on), ``nfa_unit_small``. Missed by one
-       cycle, 20 against 19 (known issue)
+       targets each, step check on), ``nfa_unit_small``
    * - R19
      - Queries ``//a`` to ``//a`` sixteen times over, ``//a/*``, ``//c`` and
        ``/r/b`` on ``<r>`` holding 250 nested ``<a>`` with ``<c/>`` at the
