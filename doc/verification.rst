@@ -203,8 +203,14 @@ in the ``latency_cases`` test, which the ``cases`` test leaves out. The
 
 The ``loop_*`` tests compare the parent set size that the design's step
 monitor reports for every start tag with the compiler's counter, and fail when
-any step takes longer than its parent set size plus 16 cycles. When the step
-monitor is not connected the tests say so and check results only.
+any step takes longer than its parent set size plus 16 cycles. The set sizes
+are compared only on documents whose result is OK, because the steps after a
+violation depend on where the design stops. Late steps on the deliberately
+corrupted image of ``loop_overlap`` are reported and not counted, because its
+probes walk up to the chain limit. When the step monitor is not connected the
+tests say so and check results only. Every test prints the first late steps
+with the document still owed a result, and the ``loop_*`` tests also name the
+start tag.
 
 The review cases are covered as follows:
 
