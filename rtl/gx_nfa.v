@@ -233,7 +233,7 @@ module gx_nfa (
   wire gx_nfa_ev_start = gx_nfa_ev_valid && gx_nfa_ev_kind == GX_TE_START;
   // A step launches only while the stack takes operations, because one that starts behind a
   // stalled back would only carry that stall in its own time
-  wire gx_nfa_back_stalled = gx_nfa_op_valid && !gx_stk_op_ready;
+  wire gx_nfa_back_stalled;
 
   // A document's root step waits until the back has finished the document before, for the
   // same reason: it would otherwise carry that document's last pops and its end
@@ -436,6 +436,7 @@ module gx_nfa (
       .gx_nfa_doc_done   (gx_nfa_doc_done),
       .gx_nfa_start_drop (gx_nfa_fr_dropped_start),
       .gx_nfa_commit_sent(gx_nfa_commit_out),
+      .gx_nfa_op_blocked (gx_nfa_back_stalled),
       .gx_nfa_credit_ret (gx_nfa_credit_ret),
       .gx_nfa_table_fault(gx_nfa_table_fault),
       .gx_nfa_busy       (gx_nfa_col_busy)

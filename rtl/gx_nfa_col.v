@@ -43,6 +43,7 @@ module gx_nfa_col (
     gx_nfa_doc_done,
     gx_nfa_start_drop,
     gx_nfa_commit_sent,
+    gx_nfa_op_blocked,
     gx_nfa_credit_ret,
     gx_nfa_table_fault,
     gx_nfa_busy
@@ -121,6 +122,7 @@ module gx_nfa_col (
   output wire gx_nfa_doc_done;
   input wire gx_nfa_start_drop;
   output wire gx_nfa_commit_sent;
+  output wire gx_nfa_op_blocked;
   output reg gx_nfa_credit_ret;
   output reg gx_nfa_table_fault;
   output wire gx_nfa_busy;
@@ -171,7 +173,11 @@ module gx_nfa_col (
     if (!rst_n) gx_nfa_aq_room <= 1'b1;
     else gx_nfa_aq_room <= {1'b0, gx_nfa_aq_count} + 2 * SPW + 2 <= AQ_DEPTH;
   end
-  wire gx_nfa_op_free = !gx_nfa_op_valid || gx_stk_op_ready;
+  // The collector sees only the registered state of the skid register, so no path runs
+  // from the stack's ready into its choice of targets
+  reg  gx_nfa_sk_valid_q;
+  wire gx_nfa_op_free = !gx_nfa_sk_valid_q;
+  assign gx_nfa_op_blocked = gx_nfa_sk_valid_q;
 
   // A document end whose steps have not all resolved
   reg gx_nfa_end_wait_q;
@@ -375,26 +381,40 @@ module gx_nfa_col (
   wire gx_nfa_op_load = (!gx_nfa_cmd_empty && gx_nfa_cmd_step &&
       (gx_nfa_picked || gx_nfa_step_begin || gx_nfa_step_close)) || gx_nfa_cmd_pop || gx_nfa_cmd_end;
 
-  // Operation register towards the stack
+  // Operation register towards the stack, with a skid register behind it
+  localparam OP_W = 4 + 2 * SPW + SPW * GX_STATE_W;
+  wire [OP_W-1:0] gx_nfa_op_new = {
+    gx_nfa_step_begin,
+    gx_nfa_step_close && !gx_nfa_cmd_empty,
+    gx_nfa_cmd_pop,
+    gx_nfa_cmd_end,
+    (gx_nfa_cmd_step && !gx_nfa_cmd_empty) ? gx_nfa_col_mask : {SPW{1'b0}},
+    gx_nfa_col_marks,
+    gx_nfa_col_states
+  };
+  reg [OP_W-1:0] gx_nfa_sk_q;
+  wire gx_nfa_op_move = !gx_nfa_op_valid || gx_stk_op_ready;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gx_nfa_op_valid <= 1'b0;
-      gx_nfa_op_begin <= 1'b0;
-      gx_nfa_op_commit <= 1'b0;
-      gx_nfa_op_pop <= 1'b0;
-      gx_nfa_op_reset <= 1'b0;
-      gx_nfa_op_mask <= {SPW{1'b0}};
-      gx_nfa_op_marks <= {SPW{1'b0}};
-      gx_nfa_op_states <= {SPW * GX_STATE_W{1'b0}};
-    end else if (gx_nfa_op_free) begin
-      gx_nfa_op_valid <= gx_nfa_op_load;
-      gx_nfa_op_begin <= gx_nfa_step_begin;
-      gx_nfa_op_commit <= gx_nfa_step_close && !gx_nfa_cmd_empty;
-      gx_nfa_op_pop <= gx_nfa_cmd_pop;
-      gx_nfa_op_reset <= gx_nfa_cmd_end;
-      gx_nfa_op_mask <= (gx_nfa_cmd_step && !gx_nfa_cmd_empty) ? gx_nfa_col_mask : {SPW{1'b0}};
-      gx_nfa_op_marks <= gx_nfa_col_marks;
-      gx_nfa_op_states <= gx_nfa_col_states;
+      gx_nfa_sk_valid_q <= 1'b0;
+      gx_nfa_sk_q <= {OP_W{1'b0}};
+      {gx_nfa_op_begin, gx_nfa_op_commit, gx_nfa_op_pop, gx_nfa_op_reset, gx_nfa_op_mask,
+       gx_nfa_op_marks, gx_nfa_op_states} <= {OP_W{1'b0}};
+    end else if (gx_nfa_op_move) begin
+      if (gx_nfa_sk_valid_q) begin
+        gx_nfa_op_valid <= 1'b1;
+        {gx_nfa_op_begin, gx_nfa_op_commit, gx_nfa_op_pop, gx_nfa_op_reset, gx_nfa_op_mask,
+         gx_nfa_op_marks, gx_nfa_op_states} <= gx_nfa_sk_q;
+        gx_nfa_sk_valid_q <= 1'b0;
+      end else begin
+        gx_nfa_op_valid <= gx_nfa_op_load;
+        {gx_nfa_op_begin, gx_nfa_op_commit, gx_nfa_op_pop, gx_nfa_op_reset, gx_nfa_op_mask,
+         gx_nfa_op_marks, gx_nfa_op_states} <= gx_nfa_op_new;
+      end
+    end else if (gx_nfa_op_load && !gx_nfa_sk_valid_q) begin
+      gx_nfa_sk_valid_q <= 1'b1;
+      gx_nfa_sk_q <= gx_nfa_op_new;
     end
   end
 
@@ -538,7 +558,7 @@ module gx_nfa_col (
 
   assign gx_nfa_busy = gx_nfa_bq_count_q != {(BQ_IW + 1) {1'b0}} || gx_nfa_cmd_valid_q ||
       !gx_nfa_oc_none || gx_nfa_aq_count != {(AQ_IW + 1) {1'b0}} || gx_nfa_ae_valid ||
-      gx_nfa_op_valid || gx_nfa_credit_q != {CR_W{1'b0}} || gx_nfa_credit_ret ||
+      gx_nfa_op_valid || gx_nfa_sk_valid_q || gx_nfa_credit_q != {CR_W{1'b0}} || gx_nfa_credit_ret ||
       gx_nfa_fail_pending || gx_nfa_end_wait_q;
 
 endmodule
