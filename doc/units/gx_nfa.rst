@@ -139,8 +139,11 @@ order. A marked candidate is kept only when no earlier candidate of the same
 cycle is marked in the same dedup bank (state mod ``GX_DBANKS``), so an
 operation never carries two marked states of one bank. Each candidate is
 compared with every earlier one rather than through a chain across the
-lanes. The taken candidates are packed into the operation slots in order, and
-the operation register is the register between the lanes and ``gx_stk``.
+lanes. The taken candidates are packed into the operation slots in order.
+The operation register has a skid register behind it, and the collector only
+looks at whether the skid register is full, so ``gx_stk_op_ready`` reaches no
+choice of targets. The front does not launch a step while the skid register
+holds an operation.
 
 The collector only runs while the accept queue, counted one cycle ahead, has
 room for two cycles of pushes.
@@ -336,19 +339,22 @@ that target with ``GX_CREDITS`` at 8.
      - 2.33 (2.5)
      - 0.999 (0.9)
    * - Result header after the last beat
-     - 40 to 145 cycles, 94 of 96 documents over 48 (48)
+     - 40 to 231 cycles, 94 of 96 documents over 48 (48)
      - 40 to 47 cycles (48)
    * - Steps past parent count plus 16
-     - 287 of 12,918, worst by 173 cycles (none)
+     - 212 of 12,918, worst by 80 cycles (none)
      - 0 of 13,221, worst slack 3 cycles (none)
 
 In the large build the accept events outrun ``gx_res``, whose queue then
 holds the collector back. With a ``gx_res`` that takes one event a cycle the
 same run gives 2.496 bytes a cycle, 33 late steps (worst by 35 cycles) and
-still 94 headers over 48 cycles. The step engine is then busy in almost every
-cycle: the collector takes targets in about 70% of the cycles (five a cycle
-on average), waits for the lanes in 16%, sends pops in 6% and waits for a
-first child's launch in 6%.
+still 94 headers over 48 cycles (worst 126). The step engine is then busy in
+almost every cycle: the collector takes targets in about 70% of the cycles
+(five a cycle on average), waits for the lanes in 16%, sends pops in 6% and
+waits for a first child's launch in 6%. The lanes are loaded unevenly (the
+busiest lane holds 0.18 of a step's states on average against an even 0.125),
+and a lane's own self-loop targets pass dedup one a cycle, because lane and
+dedup bank follow the same low state bits.
 
 Work credits
 ~~~~~~~~~~~~
@@ -379,12 +385,15 @@ so the backlog at a document's last byte. They were sized with
    * - 6
      - 2.42
      - 76
-     - 95
+     - 94
    * - 8
      - 2.50
      - 94
-     - 137
+     - 126
 
+The rows for 3 and 5 credits were measured one revision earlier, with four
+steps open at once, where the rows for 4, 6 and 8 gave the same figures as
+now.
 No value meets both targets, because the step engine runs the corpus at
 nearly its full rate and each start tag holds its credit from the lexer to
 its resolve. ``GX_CREDITS`` stays at 8, which keeps the throughput, and the
