@@ -356,6 +356,23 @@ busiest lane holds 0.18 of a step's states on average against an even 0.125),
 and a lane's own self-loop targets pass dedup one a cycle, because lane and
 dedup bank follow the same low state bits.
 
+Timing
+~~~~~~
+
+The unit was synthesized alone for the large build at 480 MHz with the
+project's synthesis script, the ``synth`` target's command with ``gx_nfa`` as
+the top (``$(SYNTH_CMD) large gx_nfa build/synth``). It does not close. The
+worst slack is -1,675 ps by synthesis's own figure (ideal clock, wires by
+fan-out) and -751 ps in its layout estimate, on the loop from the collector's
+command register through a lane's output FIFO head, the choice of
+candidates and the packing of the operation, back to the lane's FIFO count
+and the command register. The netlist has 264,456 cells and 51,501
+registers, about half of them in the lanes' output FIFOs. The loop needs a
+register between the lanes and the collector: each lane would offer its next
+two targets of each step tag from registers, refilled from its groups by a
+choice made before the collector's take is known, so that the take only
+selects among refills. This is not done yet.
+
 Work credits
 ~~~~~~~~~~~~
 
