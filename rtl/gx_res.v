@@ -33,6 +33,12 @@ module gx_res (
   `include "gx_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Table and bitmap sizes. Only the proofs set them below the build's own sizes.
+  parameter STATES = GX_QUERIES;
+  parameter ITEMS = GX_QUERIES;
+  parameter WORDS = GX_L2_WORDS;
+  parameter WORD_BITS = 64;
+
   input wire clk;
   input wire rst_n;
   input wire gx_nfa_ae_valid;
@@ -66,16 +72,20 @@ module gx_res (
   output wire [3:0] gx_res_done_code;
   output wire [GX_CNT_W-1:0] gx_res_done_count;
 
+  localparam STATE_W = $clog2(STATES);
+  localparam ITEM_W = $clog2(ITEMS);
+  localparam WORD_W = $clog2(WORDS);
+  localparam BIT_W = $clog2(WORD_BITS);
+  localparam QUARTER = WORD_BITS / 4;
+  localparam QUARTER_W = BIT_W - 1;
   localparam EF_DEPTH = 4;
   localparam EF_PTR_W = 2;
   localparam ITEMS_W = 7;
   localparam WORD_FIELD_W = GX_QI_W - GX_QI_WORD;
-  localparam L2_DEPTH = GX_L2_WORDS;
 
   // Issuer states
-  localparam [1:0] ISS_NEXT = 2'd0;
-  localparam [1:0] ISS_WAIT = 2'd1;
-  localparam [1:0] ISS_REST = 2'd2;
+  localparam ISS_NEXT = 1'b0;
+  localparam ISS_REST = 1'b1;
 
   // Table access states
   localparam [1:0] TBL_IDLE = 2'd0;
@@ -85,7 +95,7 @@ module gx_res (
 
   // Post-reset sweep
   reg                     gx_res_sweep_q;
-  reg  [     GX_L2_W-1:0] gx_res_sweep_addr_q;
+  reg  [      WORD_W-1:0] gx_res_sweep_addr_q;
 
   // Table access
   reg  [             1:0] gx_res_tbl_state_q;
@@ -99,7 +109,7 @@ module gx_res (
   wire                    gx_res_ae_take;
   wire                    gx_res_am_req;
   wire                    gx_res_am_we;
-  wire [    GX_QID_W-1:0] gx_res_am_addr;
+  wire [     STATE_W-1:0] gx_res_am_addr;
   wire [     GX_AM_W-1:0] gx_res_am_rdata;
   reg                     gx_res_p1_valid_q;
   reg  [             1:0] gx_res_p1_kind_q;
@@ -114,9 +124,8 @@ module gx_res (
 
   // Event FIFO
   reg  [             1:0] gx_res_ef_kind_q     [0:EF_DEPTH-1];
-  reg  [  GX_QITEM_W-1:0] gx_res_ef_first_q    [0:EF_DEPTH-1];
+  reg  [      ITEM_W-1:0] gx_res_ef_first_q    [0:EF_DEPTH-1];
   reg  [     ITEMS_W-1:0] gx_res_ef_items_q    [0:EF_DEPTH-1];
-  reg  [    GX_CNT_W-1:0] gx_res_ef_count_q    [0:EF_DEPTH-1];
   reg  [    GX_OFF_W-1:0] gx_res_ef_off_q      [0:EF_DEPTH-1];
   reg  [             1:0] gx_res_ef_status_q   [0:EF_DEPTH-1];
   reg  [             3:0] gx_res_ef_code_q     [0:EF_DEPTH-1];
@@ -126,14 +135,14 @@ module gx_res (
   wire                    gx_res_ef_push;
   wire                    gx_res_ef_pop;
   wire [             1:0] gx_res_head_kind;
-  wire [  GX_QITEM_W-1:0] gx_res_head_first;
+  wire [      ITEM_W-1:0] gx_res_head_first;
   wire [     ITEMS_W-1:0] gx_res_head_items;
-  wire [    GX_CNT_W-1:0] gx_res_head_count;
 
   // Issuer and per-buffer document state
-  reg  [             1:0] gx_res_iss_state_q;
+  reg                     gx_res_iss_state_q;
   reg                     gx_res_iss_buf_q;
-  reg  [  GX_QITEM_W-1:0] gx_res_iss_addr_q;
+  reg                     gx_res_iss_open_q;
+  reg  [      ITEM_W-1:0] gx_res_iss_addr_q;
   reg  [     ITEMS_W-1:0] gx_res_iss_left_q;
   reg  [             1:0] gx_res_busy_q;
   reg  [             1:0] gx_res_fail_q;
@@ -143,93 +152,94 @@ module gx_res (
   reg  [    GX_CNT_W-1:0] gx_res_count_q       [         0:1];
   reg  [             1:0] gx_res_doc_ready_q;
   wire                    gx_res_iss_start;
-  wire                    gx_res_iss_item;
-  wire                    gx_res_iss_mark;
-  wire                    gx_res_iss_multi;
   wire                    gx_res_iss_first;
+  wire                    gx_res_iss_multi;
+  wire                    gx_res_iss_exc;
+  wire                    gx_res_iss_mark;
+  wire                    gx_res_iss_item;
+  wire                    gx_res_iss_last;
 
   // Query list port
   wire                    gx_res_ql_req;
   wire                    gx_res_ql_we;
-  wire [  GX_QITEM_W-1:0] gx_res_ql_addr;
+  wire [      ITEM_W-1:0] gx_res_ql_addr;
   wire [     GX_QI_W-1:0] gx_res_ql_rdata;
 
-  // Item pipeline: query list read, then bitmap read, then write
+  // Item pipeline: query list read, bitmap read, write, then the count
   reg                     gx_res_q1_valid_q;
   reg                     gx_res_q1_mark_q;
-  reg                     gx_res_q1_first_q;
-  reg                     gx_res_q1_multi_q;
-  reg  [    GX_CNT_W-1:0] gx_res_q1_count_q;
   reg                     gx_res_q1_buf_q;
   reg                     gx_res_q2_valid_q;
   reg                     gx_res_q2_mark_q;
-  reg                     gx_res_q2_first_q;
-  reg                     gx_res_q2_multi_q;
-  reg  [    GX_CNT_W-1:0] gx_res_q2_count_q;
   reg                     gx_res_q2_buf_q;
-  wire [            63:0] gx_res_u0_mask;
+  wire [   WORD_BITS-1:0] gx_res_u0_mask;
   wire [WORD_FIELD_W-1:0] gx_res_u0_word_field;
-  wire [     GX_L2_W-1:0] gx_res_u0_word;
+  wire [      WORD_W-1:0] gx_res_u0_word;
   wire                    gx_res_u0_item;
-  wire [    L2_DEPTH-1:0] gx_res_u0_sum;
+  wire [       WORDS-1:0] gx_res_u0_sum;
   reg                     gx_res_u1_valid_q;
   reg                     gx_res_u1_mark_q;
-  reg                     gx_res_u1_first_q;
-  reg                     gx_res_u1_multi_q;
-  reg  [    GX_CNT_W-1:0] gx_res_u1_count_q;
   reg                     gx_res_u1_buf_q;
-  reg  [     GX_L2_W-1:0] gx_res_u1_word_q;
-  reg  [            63:0] gx_res_u1_mask_q;
+  reg  [      WORD_W-1:0] gx_res_u1_word_q;
+  reg  [   WORD_BITS-1:0] gx_res_u1_mask_q;
   reg                     gx_res_u1_sum_q;
   reg                     gx_res_u2_valid_q;
   reg                     gx_res_u2_mark_q;
-  reg                     gx_res_u2_first_q;
-  reg                     gx_res_u2_multi_q;
-  reg  [    GX_CNT_W-1:0] gx_res_u2_count_q;
   reg                     gx_res_u2_buf_q;
-  reg  [     GX_L2_W-1:0] gx_res_u2_word_q;
-  reg  [            63:0] gx_res_u2_mask_q;
+  reg  [      WORD_W-1:0] gx_res_u2_word_q;
+  reg  [   WORD_BITS-1:0] gx_res_u2_mask_q;
   reg                     gx_res_u2_sum_q;
-  wire [            63:0] gx_res_u2_stored;
-  wire [            63:0] gx_res_u2_old;
-  wire [            63:0] gx_res_u2_new;
+  wire [   WORD_BITS-1:0] gx_res_u2_stored;
+  wire [   WORD_BITS-1:0] gx_res_u2_old;
+  wire [   WORD_BITS-1:0] gx_res_u2_new;
   wire                    gx_res_u2_fw1_hit;
   wire                    gx_res_u2_fw2_hit;
   wire                    gx_res_u2_write;
-  wire                    gx_res_u2_taken;
   reg                     gx_res_u3_valid_q;
-  reg                     gx_res_u3_taken_q;
-  reg                     gx_res_u3_multi_q;
-  reg  [    GX_CNT_W-1:0] gx_res_u3_count_q;
+  reg                     gx_res_u3_mark_q;
   reg                     gx_res_u3_buf_q;
-  wire                    gx_res_decided;
+  reg  [   WORD_BITS-1:0] gx_res_u3_fresh_q;
+  reg                     gx_res_u4_valid_q;
+  reg                     gx_res_u4_buf_q;
+  reg  [     QUARTER_W:0] gx_res_u4_part_q     [         0:3];
+  wire [       BIT_W:0] gx_res_u4_fresh_count;
 
   // Writes not yet visible to a bitmap read
   reg                     gx_res_fw1_valid_q;
   reg                     gx_res_fw1_buf_q;
-  reg  [     GX_L2_W-1:0] gx_res_fw1_word_q;
-  reg  [            63:0] gx_res_fw1_data_q;
+  reg  [      WORD_W-1:0] gx_res_fw1_word_q;
+  reg  [   WORD_BITS-1:0] gx_res_fw1_data_q;
   reg                     gx_res_fw2_valid_q;
   reg                     gx_res_fw2_buf_q;
-  reg  [     GX_L2_W-1:0] gx_res_fw2_word_q;
-  reg  [            63:0] gx_res_fw2_data_q;
+  reg  [      WORD_W-1:0] gx_res_fw2_word_q;
+  reg  [   WORD_BITS-1:0] gx_res_fw2_data_q;
 
   // Bitmap: summary flops and the level-two memories
-  reg  [    L2_DEPTH-1:0] gx_res_sum_q         [         0:1];
-  wire [            63:0] gx_res_l2_rdata      [         0:1];
+  reg  [       WORDS-1:0] gx_res_sum_q         [         0:1];
+  wire [   WORD_BITS-1:0] gx_res_l2_rdata      [         0:1];
   wire                    gx_res_walk_buf;
   wire                    gx_res_walk_re;
   wire                    gx_res_walk_we;
-  wire [     GX_L2_W-1:0] gx_res_walk_word;
+  wire [      WORD_W-1:0] gx_res_walk_word;
   wire                    gx_res_doc_take;
   wire                    gx_res_doc_done;
   wire                    gx_res_out_idle;
+
+  // Count the set bits of a quarter word
+  function [QUARTER_W:0] count_quarter;
+    input [QUARTER-1:0] bits;
+    integer i;
+    begin
+      count_quarter = {(QUARTER_W + 1) {1'b0}};
+      for (i = 0; i < QUARTER; i = i + 1) count_quarter = count_quarter + bits[i];
+    end
+  endfunction
 
   // Sweep both level-two buffers after reset
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gx_res_sweep_q      <= 1'b1;
-      gx_res_sweep_addr_q <= {GX_L2_W{1'b0}};
+      gx_res_sweep_addr_q <= {WORD_W{1'b0}};
       gx_res_ready        <= 1'b0;
     end else if (gx_res_sweep_q) begin
       gx_res_sweep_addr_q <= gx_res_sweep_addr_q + 1'b1;
@@ -285,12 +295,13 @@ module gx_res (
   // Read the accept map entry of an accepting state
   assign gx_res_am_req = gx_res_tbl_am_go || (gx_res_ae_take && (gx_nfa_ae_kind == GX_AE_ACCEPT));
   assign gx_res_am_we = gx_res_tbl_am_go && gx_csr_tbl_we;
-  assign gx_res_am_addr = gx_res_tbl_am_go ? gx_csr_tbl_addr[GX_QID_W-1:0] : gx_nfa_ae_state;
+  assign gx_res_am_addr = gx_res_tbl_am_go ? gx_csr_tbl_addr[STATE_W-1:0] :
+      gx_nfa_ae_state[STATE_W-1:0];
 
   gx_ram_1rw #(
-      .DEPTH(GX_QUERIES),
+      .DEPTH(STATES),
       .WIDTH(GX_AM_W),
-      .AW   (GX_QID_W)
+      .AW   (STATE_W)
   ) u_accept_map (
       .clk  (clk),
       .req  (gx_res_am_req),
@@ -322,15 +333,14 @@ module gx_res (
     gx_res_p2_code_q   <= gx_res_p1_code_q;
   end
 
-  // Queue each event with its accept map entry
+  // Queue each event with its list
   assign gx_res_ef_push = gx_res_p2_valid_q;
 
   always @(posedge clk) begin
     if (gx_res_ef_push) begin
       gx_res_ef_kind_q[gx_res_ef_wr_q]   <= gx_res_p2_kind_q;
-      gx_res_ef_first_q[gx_res_ef_wr_q]  <= gx_res_am_rdata[GX_AM_FIRST+:GX_QITEM_W];
+      gx_res_ef_first_q[gx_res_ef_wr_q]  <= gx_res_am_rdata[GX_AM_FIRST+:ITEM_W];
       gx_res_ef_items_q[gx_res_ef_wr_q]  <= gx_res_am_rdata[GX_AM_ITEMS+:ITEMS_W];
-      gx_res_ef_count_q[gx_res_ef_wr_q]  <= gx_res_am_rdata[GX_AM_COUNT+:GX_CNT_W];
       gx_res_ef_off_q[gx_res_ef_wr_q]    <= gx_res_p2_off_q;
       gx_res_ef_status_q[gx_res_ef_wr_q] <= gx_res_p2_status_q;
       gx_res_ef_code_q[gx_res_ef_wr_q]   <= gx_res_p2_code_q;
@@ -350,51 +360,41 @@ module gx_res (
     end
   end
 
-  assign gx_res_head_kind = gx_res_ef_kind_q[gx_res_ef_rd_q];
+  assign gx_res_head_kind  = gx_res_ef_kind_q[gx_res_ef_rd_q];
   assign gx_res_head_first = gx_res_ef_first_q[gx_res_ef_rd_q];
   assign gx_res_head_items = gx_res_ef_items_q[gx_res_ef_rd_q];
-  assign gx_res_head_count = gx_res_ef_count_q[gx_res_ef_rd_q];
 
   // Start the head event once its document's buffer is free
   assign gx_res_iss_start = (gx_res_iss_state_q == ISS_NEXT) && (gx_res_ef_used_q != 0) &&
       !gx_res_busy_q[gx_res_iss_buf_q];
   assign gx_res_iss_first = gx_res_iss_start && (gx_res_head_kind == GX_AE_ACCEPT);
   assign gx_res_iss_multi = gx_res_head_items > 1;
+  assign gx_res_iss_exc = gx_res_iss_start && (gx_res_head_kind == GX_AE_EXC);
   assign gx_res_iss_mark = gx_res_iss_start && (gx_res_head_kind == GX_AE_DOC_END);
   assign gx_res_iss_item = gx_res_iss_first || (gx_res_iss_state_q == ISS_REST);
+  assign gx_res_iss_last = (gx_res_iss_state_q == ISS_REST) && (gx_res_iss_left_q == 1);
 
-  // A multi-item list waits for its first item's verdict before the rest
-  assign gx_res_decided = gx_res_u3_valid_q && gx_res_u3_multi_q;
-
+  // Issue every item of a list, one a cycle, and take the next event after the last
   assign gx_res_ef_pop = (gx_res_iss_start && !(gx_res_iss_first && gx_res_iss_multi)) ||
-      ((gx_res_iss_state_q == ISS_WAIT) && gx_res_decided && !gx_res_u3_taken_q) ||
-      ((gx_res_iss_state_q == ISS_REST) && (gx_res_iss_left_q == 1));
+      gx_res_iss_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gx_res_iss_state_q <= ISS_NEXT;
       gx_res_iss_buf_q   <= 1'b0;
+      gx_res_iss_open_q  <= 1'b0;
       gx_res_busy_q      <= 2'b00;
       gx_res_fail_q      <= 2'b00;
     end else begin
-      case (gx_res_iss_state_q)
-        ISS_NEXT: begin
-          if (gx_res_iss_first && gx_res_iss_multi) gx_res_iss_state_q <= ISS_WAIT;
-          if (gx_res_iss_mark) begin
-            gx_res_busy_q[gx_res_iss_buf_q] <= 1'b1;
-            gx_res_iss_buf_q <= !gx_res_iss_buf_q;
-          end
-          if (gx_res_iss_start && (gx_res_head_kind == GX_AE_EXC)) begin
-            gx_res_fail_q[gx_res_iss_buf_q] <= 1'b1;
-          end
-        end
-        ISS_WAIT: begin
-          if (gx_res_decided) gx_res_iss_state_q <= gx_res_u3_taken_q ? ISS_REST : ISS_NEXT;
-        end
-        default: begin
-          if (gx_res_iss_left_q == 1) gx_res_iss_state_q <= ISS_NEXT;
-        end
-      endcase
+      if (gx_res_iss_first && gx_res_iss_multi) gx_res_iss_state_q <= ISS_REST;
+      else if (gx_res_iss_last) gx_res_iss_state_q <= ISS_NEXT;
+      if (gx_res_iss_first || gx_res_iss_exc) gx_res_iss_open_q <= 1'b1;
+      else if (gx_res_iss_mark) gx_res_iss_open_q <= 1'b0;
+      if (gx_res_iss_mark) begin
+        gx_res_busy_q[gx_res_iss_buf_q] <= 1'b1;
+        gx_res_iss_buf_q <= !gx_res_iss_buf_q;
+      end
+      if (gx_res_iss_exc) gx_res_fail_q[gx_res_iss_buf_q] <= 1'b1;
       if (gx_res_doc_take) gx_res_fail_q[gx_res_walk_buf] <= 1'b0;
       if (gx_res_doc_done) gx_res_busy_q[gx_res_walk_buf] <= 1'b0;
     end
@@ -402,7 +402,7 @@ module gx_res (
 
   // Keep the first exception of each document
   always @(posedge clk) begin
-    if (gx_res_iss_start && (gx_res_head_kind == GX_AE_EXC) && !gx_res_fail_q[gx_res_iss_buf_q]) begin
+    if (gx_res_iss_exc && !gx_res_fail_q[gx_res_iss_buf_q]) begin
       gx_res_fail_status_q[gx_res_iss_buf_q] <= gx_res_ef_status_q[gx_res_ef_rd_q];
       gx_res_fail_code_q[gx_res_iss_buf_q]   <= gx_res_ef_code_q[gx_res_ef_rd_q];
       gx_res_fail_off_q[gx_res_iss_buf_q]    <= gx_res_ef_off_q[gx_res_ef_rd_q];
@@ -423,13 +423,13 @@ module gx_res (
   // Read the query list item
   assign gx_res_ql_req = gx_res_tbl_ql_go || gx_res_iss_item;
   assign gx_res_ql_we = gx_res_tbl_ql_go && gx_csr_tbl_we;
-  assign gx_res_ql_addr = gx_res_tbl_ql_go ? gx_csr_tbl_addr[GX_QITEM_W-1:0] :
+  assign gx_res_ql_addr = gx_res_tbl_ql_go ? gx_csr_tbl_addr[ITEM_W-1:0] :
       (gx_res_iss_first ? gx_res_head_first : gx_res_iss_addr_q);
 
   gx_ram_1rw #(
-      .DEPTH(GX_QUERIES),
+      .DEPTH(ITEMS),
       .WIDTH(GX_QI_W),
-      .AW   (GX_QITEM_W)
+      .AW   (ITEM_W)
   ) u_query_list (
       .clk  (clk),
       .req  (gx_res_ql_req),
@@ -447,57 +447,48 @@ module gx_res (
       gx_res_u1_valid_q <= 1'b0;
       gx_res_u2_valid_q <= 1'b0;
       gx_res_u3_valid_q <= 1'b0;
+      gx_res_u4_valid_q <= 1'b0;
     end else begin
       gx_res_q1_valid_q <= gx_res_iss_item || gx_res_iss_mark;
       gx_res_q2_valid_q <= gx_res_q1_valid_q;
       gx_res_u1_valid_q <= gx_res_q2_valid_q;
       gx_res_u2_valid_q <= gx_res_u1_valid_q;
-      gx_res_u3_valid_q <= gx_res_u2_valid_q && !gx_res_u2_mark_q && gx_res_u2_first_q;
+      gx_res_u3_valid_q <= gx_res_u2_valid_q;
+      gx_res_u4_valid_q <= gx_res_u3_valid_q && !gx_res_u3_mark_q;
     end
   end
 
   always @(posedge clk) begin
-    gx_res_q1_mark_q  <= gx_res_iss_mark;
-    gx_res_q1_first_q <= gx_res_iss_first;
-    gx_res_q1_multi_q <= gx_res_iss_multi;
-    gx_res_q1_count_q <= gx_res_head_count;
-    gx_res_q1_buf_q   <= gx_res_iss_buf_q;
-    gx_res_q2_mark_q  <= gx_res_q1_mark_q;
-    gx_res_q2_first_q <= gx_res_q1_first_q;
-    gx_res_q2_multi_q <= gx_res_q1_multi_q;
-    gx_res_q2_count_q <= gx_res_q1_count_q;
-    gx_res_q2_buf_q   <= gx_res_q1_buf_q;
+    gx_res_q1_mark_q <= gx_res_iss_mark;
+    gx_res_q1_buf_q  <= gx_res_iss_buf_q;
+    gx_res_q2_mark_q <= gx_res_q1_mark_q;
+    gx_res_q2_buf_q  <= gx_res_q1_buf_q;
   end
 
   // Drop an item whose word index lies past the bitmap
   assign gx_res_u0_word_field = gx_res_ql_rdata[GX_QI_WORD+:WORD_FIELD_W];
-  assign gx_res_u0_word = gx_res_u0_word_field[GX_L2_W-1:0];
+  assign gx_res_u0_word = gx_res_u0_word_field[WORD_W-1:0];
   assign gx_res_u0_item = gx_res_q2_valid_q && !gx_res_q2_mark_q;
-  assign gx_res_u0_mask = ((gx_res_u0_word_field >> GX_L2_W) == 0) ?
-      gx_res_ql_rdata[GX_QI_MASK+:64] : 64'd0;
+  assign gx_res_u0_mask = ((gx_res_u0_word_field >> WORD_W) == 0) ?
+      gx_res_ql_rdata[GX_QI_MASK+:WORD_BITS] : {WORD_BITS{1'b0}};
   assign gx_res_u0_sum = gx_res_sum_q[gx_res_q2_buf_q];
 
   always @(posedge clk) begin
-    gx_res_u1_mark_q  <= gx_res_q2_mark_q;
-    gx_res_u1_first_q <= gx_res_q2_first_q;
-    gx_res_u1_multi_q <= gx_res_q2_multi_q;
-    gx_res_u1_count_q <= gx_res_q2_count_q;
-    gx_res_u1_buf_q   <= gx_res_q2_buf_q;
-    gx_res_u1_word_q  <= gx_res_u0_word;
-    gx_res_u1_mask_q  <= gx_res_u0_mask;
-    gx_res_u1_sum_q   <= gx_res_u0_sum[gx_res_u0_word];
-    gx_res_u2_mark_q  <= gx_res_u1_mark_q;
-    gx_res_u2_first_q <= gx_res_u1_first_q;
-    gx_res_u2_multi_q <= gx_res_u1_multi_q;
-    gx_res_u2_count_q <= gx_res_u1_count_q;
-    gx_res_u2_buf_q   <= gx_res_u1_buf_q;
-    gx_res_u2_word_q  <= gx_res_u1_word_q;
-    gx_res_u2_mask_q  <= gx_res_u1_mask_q;
-    gx_res_u2_sum_q   <= gx_res_u1_sum_q;
+    gx_res_u1_mark_q <= gx_res_q2_mark_q;
+    gx_res_u1_buf_q  <= gx_res_q2_buf_q;
+    gx_res_u1_word_q <= gx_res_u0_word;
+    gx_res_u1_mask_q <= gx_res_u0_mask;
+    gx_res_u1_sum_q  <= gx_res_u0_sum[gx_res_u0_word];
+    gx_res_u2_mark_q <= gx_res_u1_mark_q;
+    gx_res_u2_buf_q  <= gx_res_u1_buf_q;
+    gx_res_u2_word_q <= gx_res_u1_word_q;
+    gx_res_u2_mask_q <= gx_res_u1_mask_q;
+    gx_res_u2_sum_q  <= gx_res_u1_sum_q;
   end
 
   // Merge the item into the stored word, forwarding writes the read missed
-  assign gx_res_u2_stored = gx_res_u2_sum_q ? gx_res_l2_rdata[gx_res_u2_buf_q] : 64'd0;
+  assign gx_res_u2_stored = gx_res_u2_sum_q ? gx_res_l2_rdata[gx_res_u2_buf_q] :
+      {WORD_BITS{1'b0}};
   assign gx_res_u2_fw1_hit = gx_res_fw1_valid_q && (gx_res_fw1_buf_q == gx_res_u2_buf_q) &&
       (gx_res_fw1_word_q == gx_res_u2_word_q);
   assign gx_res_u2_fw2_hit = gx_res_fw2_valid_q && (gx_res_fw2_buf_q == gx_res_u2_buf_q) &&
@@ -505,8 +496,8 @@ module gx_res (
   assign gx_res_u2_old = gx_res_u2_fw1_hit ? gx_res_fw1_data_q :
       (gx_res_u2_fw2_hit ? gx_res_fw2_data_q : gx_res_u2_stored);
   assign gx_res_u2_new = gx_res_u2_old | gx_res_u2_mask_q;
-  assign gx_res_u2_write = gx_res_u2_valid_q && !gx_res_u2_mark_q && (gx_res_u2_mask_q != 64'd0);
-  assign gx_res_u2_taken = (gx_res_u2_old & gx_res_u2_mask_q) == 64'd0;
+  assign gx_res_u2_write = gx_res_u2_valid_q && !gx_res_u2_mark_q &&
+      (gx_res_u2_mask_q != {WORD_BITS{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -525,23 +516,40 @@ module gx_res (
     gx_res_fw2_buf_q  <= gx_res_fw1_buf_q;
     gx_res_fw2_word_q <= gx_res_fw1_word_q;
     gx_res_fw2_data_q <= gx_res_fw1_data_q;
-    gx_res_u3_taken_q <= gx_res_u2_taken;
-    gx_res_u3_multi_q <= gx_res_u2_multi_q;
-    gx_res_u3_count_q <= gx_res_u2_count_q;
-    gx_res_u3_buf_q   <= gx_res_u2_buf_q;
   end
 
-  // Count a list's queries when its first item finds its bits clear
+  // Keep the bits this item sets first, and count them over two stages
+  always @(posedge clk) begin
+    gx_res_u3_mark_q  <= gx_res_u2_mark_q;
+    gx_res_u3_buf_q   <= gx_res_u2_buf_q;
+    gx_res_u3_fresh_q <= gx_res_u2_mask_q & ~gx_res_u2_old;
+    gx_res_u4_buf_q   <= gx_res_u3_buf_q;
+  end
+
+  genvar quarter;
+  generate
+    for (quarter = 0; quarter < 4; quarter = quarter + 1) begin : g_quarter
+      always @(posedge clk) begin
+        gx_res_u4_part_q[quarter] <= count_quarter(gx_res_u3_fresh_q[quarter*QUARTER+:QUARTER]);
+      end
+    end
+  endgenerate
+
+  assign gx_res_u4_fresh_count = {1'b0, gx_res_u4_part_q[0]} + {1'b0, gx_res_u4_part_q[1]} +
+      {1'b0, gx_res_u4_part_q[2]} + {1'b0, gx_res_u4_part_q[3]};
+
+  // Grow the count by the new bits and hand the buffer over behind its last item
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gx_res_count_q[0]  <= {GX_CNT_W{1'b0}};
       gx_res_count_q[1]  <= {GX_CNT_W{1'b0}};
       gx_res_doc_ready_q <= 2'b00;
     end else begin
-      if (gx_res_u3_valid_q && gx_res_u3_taken_q) begin
-        gx_res_count_q[gx_res_u3_buf_q] <= gx_res_count_q[gx_res_u3_buf_q] + gx_res_u3_count_q;
+      if (gx_res_u4_valid_q) begin
+        gx_res_count_q[gx_res_u4_buf_q] <= gx_res_count_q[gx_res_u4_buf_q] +
+            {{(GX_CNT_W - BIT_W - 1) {1'b0}}, gx_res_u4_fresh_count};
       end
-      if (gx_res_u2_valid_q && gx_res_u2_mark_q) gx_res_doc_ready_q[gx_res_u2_buf_q] <= 1'b1;
+      if (gx_res_u3_valid_q && gx_res_u3_mark_q) gx_res_doc_ready_q[gx_res_u3_buf_q] <= 1'b1;
       if (gx_res_doc_take) begin
         gx_res_count_q[gx_res_walk_buf]     <= {GX_CNT_W{1'b0}};
         gx_res_doc_ready_q[gx_res_walk_buf] <= 1'b0;
@@ -552,8 +560,8 @@ module gx_res (
   // Set summary bits on writes and clear them as the walk reads
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gx_res_sum_q[0] <= {L2_DEPTH{1'b0}};
-      gx_res_sum_q[1] <= {L2_DEPTH{1'b0}};
+      gx_res_sum_q[0] <= {WORDS{1'b0}};
+      gx_res_sum_q[1] <= {WORDS{1'b0}};
     end else begin
       if (gx_res_u2_write) gx_res_sum_q[gx_res_u2_buf_q][gx_res_u2_word_q] <= 1'b1;
       if (gx_res_walk_we) gx_res_sum_q[gx_res_walk_buf][gx_res_walk_word] <= 1'b0;
@@ -564,14 +572,14 @@ module gx_res (
   genvar buffer;
   generate
     for (buffer = 0; buffer < 2; buffer = buffer + 1) begin : g_l2
-      wire               gx_res_walk_read;
-      wire               gx_res_walk_clear;
-      wire               gx_res_re;
-      wire [GX_L2_W-1:0] gx_res_raddr;
-      wire               gx_res_we;
-      wire [GX_L2_W-1:0] gx_res_waddr;
-      wire [       63:0] gx_res_wdata;
-      wire [       63:0] gx_res_rdata;
+      wire                 gx_res_walk_read;
+      wire                 gx_res_walk_clear;
+      wire                 gx_res_re;
+      wire [   WORD_W-1:0] gx_res_raddr;
+      wire                 gx_res_we;
+      wire [   WORD_W-1:0] gx_res_waddr;
+      wire [WORD_BITS-1:0] gx_res_wdata;
+      wire [WORD_BITS-1:0] gx_res_rdata;
 
       assign gx_res_walk_read = (gx_res_walk_buf == buffer) && gx_res_walk_re;
       assign gx_res_walk_clear = (gx_res_walk_buf == buffer) && gx_res_walk_we;
@@ -581,13 +589,14 @@ module gx_res (
           (gx_res_u2_write && (gx_res_u2_buf_q == buffer));
       assign gx_res_waddr = gx_res_sweep_q ? gx_res_sweep_addr_q :
           (gx_res_walk_clear ? gx_res_walk_word : gx_res_u2_word_q);
-      assign gx_res_wdata = (gx_res_sweep_q || gx_res_walk_clear) ? 64'd0 : gx_res_u2_new;
+      assign gx_res_wdata = (gx_res_sweep_q || gx_res_walk_clear) ? {WORD_BITS{1'b0}} :
+          gx_res_u2_new;
       assign gx_res_l2_rdata[buffer] = gx_res_rdata;
 
       gx_ram_1r1w #(
-          .DEPTH(L2_DEPTH),
-          .WIDTH(64),
-          .AW   (GX_L2_W)
+          .DEPTH(WORDS),
+          .WIDTH(WORD_BITS),
+          .AW   (WORD_W)
       ) u_level_two (
           .clk  (clk),
           .re   (gx_res_re),
@@ -601,7 +610,10 @@ module gx_res (
   endgenerate
 
   // Walk and send the results, one document at a time
-  gx_res_out u_out (
+  gx_res_out #(
+      .WORDS    (WORDS),
+      .WORD_BITS(WORD_BITS)
+  ) u_out (
       .clk               (clk),
       .rst_n             (rst_n),
       .gx_res_doc_valid  (gx_res_doc_ready_q[gx_res_walk_buf]),
@@ -629,10 +641,11 @@ module gx_res (
       .gx_res_done_count (gx_res_done_count)
   );
 
-  // Idle once no document or result is inside
-  assign gx_res_idle = !gx_res_p1_valid_q && !gx_res_p2_valid_q && (gx_res_ef_used_q == 0) &&
-      (gx_res_iss_state_q == ISS_NEXT) && !gx_res_q1_valid_q && !gx_res_q2_valid_q &&
-      !gx_res_u1_valid_q && !gx_res_u2_valid_q && !gx_res_u3_valid_q &&
-      (gx_res_busy_q == 2'b00) && gx_res_out_idle;
+  // Idle once nothing is inside or offered, including a document still open for events
+  assign gx_res_idle = !gx_nfa_ae_valid && !gx_res_p1_valid_q && !gx_res_p2_valid_q &&
+      (gx_res_ef_used_q == 0) && (gx_res_iss_state_q == ISS_NEXT) && !gx_res_iss_open_q &&
+      !gx_res_q1_valid_q && !gx_res_q2_valid_q && !gx_res_u1_valid_q && !gx_res_u2_valid_q &&
+      !gx_res_u3_valid_q && !gx_res_u4_valid_q && (gx_res_busy_q == 2'b00) && gx_res_out_idle &&
+      (gx_res_tbl_state_q == TBL_IDLE) && !(gx_csr_tbl_req && gx_res_tbl_mine);
 
 endmodule

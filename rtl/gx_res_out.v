@@ -32,6 +32,12 @@ module gx_res_out (
   `include "gx_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Bitmap size, set by the result unit
+  parameter WORDS = GX_L2_WORDS;
+  parameter WORD_BITS = 64;
+  localparam WORD_W = $clog2(WORDS);
+  localparam BIT_W = $clog2(WORD_BITS);
+
   input wire clk;
   input wire rst_n;
   input wire gx_res_doc_valid;
@@ -40,12 +46,12 @@ module gx_res_out (
   input wire [3:0] gx_res_doc_code;
   input wire [GX_OFF_W-1:0] gx_res_doc_off;
   input wire [GX_CNT_W-1:0] gx_res_doc_count;
-  input wire [GX_L2_WORDS-1:0] gx_res_walk_sum;
-  input wire [63:0] gx_res_walk_rdata;
+  input wire [WORDS-1:0] gx_res_walk_sum;
+  input wire [WORD_BITS-1:0] gx_res_walk_rdata;
   output reg gx_res_walk_buf;
   output wire gx_res_walk_re;
   output wire gx_res_walk_we;
-  output wire [GX_L2_W-1:0] gx_res_walk_word;
+  output wire [WORD_W-1:0] gx_res_walk_word;
   output wire gx_res_doc_take;
   output wire gx_res_doc_done;
   output wire gx_res_out_idle;
@@ -64,7 +70,6 @@ module gx_res_out (
   localparam OF_PTR_W = 2;
   localparam ID_W = 16;
   localparam [ID_W-1:0] ID_PAD = 16'hFFFF;
-  localparam BIT_W = 6;
 
   // Packet states
   localparam [1:0] OUT_IDLE = 2'd0;
@@ -76,21 +81,21 @@ module gx_res_out (
   reg  [   GX_SEQ_W-1:0] gx_res_seq_q;
 
   // Summary scan
-  wire [GX_L2_WORDS-1:0] gx_res_scan_below;
-  wire [GX_L2_WORDS-1:0] gx_res_scan_onehot;
+  wire [WORDS-1:0] gx_res_scan_below;
+  wire [WORDS-1:0] gx_res_scan_onehot;
   wire                   gx_res_scan_last;
   wire                   gx_res_scan_room;
   wire                   gx_res_scan_go;
   reg                    gx_res_s1_valid_q;
-  reg  [    GX_L2_W-1:0] gx_res_s1_word_q;
+  reg  [    WORD_W-1:0] gx_res_s1_word_q;
   reg                    gx_res_s1_last_q;
   reg                    gx_res_s2_valid_q;
-  reg  [    GX_L2_W-1:0] gx_res_s2_word_q;
+  reg  [    WORD_W-1:0] gx_res_s2_word_q;
   reg                    gx_res_s2_last_q;
 
   // Word FIFO
-  reg  [           63:0] gx_res_wf_bits_q      [0:WF_DEPTH-1];
-  reg  [    GX_L2_W-1:0] gx_res_wf_word_q      [0:WF_DEPTH-1];
+  reg  [WORD_BITS-1:0] gx_res_wf_bits_q      [0:WF_DEPTH-1];
+  reg  [    WORD_W-1:0] gx_res_wf_word_q      [0:WF_DEPTH-1];
   reg                    gx_res_wf_last_q      [0:WF_DEPTH-1];
   reg                    gx_res_wf_two_q       [0:WF_DEPTH-1];
   reg                    gx_res_wf_three_q     [0:WF_DEPTH-1];
@@ -101,17 +106,17 @@ module gx_res_out (
 
   // Current word and the ID waiting for a partner
   reg                    gx_res_cur_valid_q;
-  reg  [           63:0] gx_res_cur_bits_q;
-  reg  [    GX_L2_W-1:0] gx_res_cur_word_q;
+  reg  [WORD_BITS-1:0] gx_res_cur_bits_q;
+  reg  [    WORD_W-1:0] gx_res_cur_word_q;
   reg                    gx_res_cur_last_q;
   reg                    gx_res_pend_valid_q;
-  reg  [    GX_L2_W-1:0] gx_res_pend_word_q;
-  reg  [           63:0] gx_res_pend_onehot_q;
+  reg  [    WORD_W-1:0] gx_res_pend_word_q;
+  reg  [WORD_BITS-1:0] gx_res_pend_onehot_q;
   reg                    gx_res_flush_q;
-  wire [          127:0] gx_res_cur_below;
-  wire [           63:0] gx_res_cur_first;
-  wire [           63:0] gx_res_cur_second;
-  wire [           63:0] gx_res_cur_rest;
+  wire [2*WORD_BITS-1:0] gx_res_cur_below;
+  wire [WORD_BITS-1:0] gx_res_cur_first;
+  wire [WORD_BITS-1:0] gx_res_cur_second;
+  wire [WORD_BITS-1:0] gx_res_cur_rest;
   reg                    gx_res_cur_has_second;
   reg                    gx_res_cur_has_rest;
   wire [            2:0] gx_res_cur_count;
@@ -120,13 +125,13 @@ module gx_res_out (
   wire                   gx_res_cur_end;
   wire                   gx_res_body_end;
   reg                    gx_res_pair_push;
-  reg  [    GX_L2_W-1:0] gx_res_pair_lo_word;
-  reg  [           63:0] gx_res_pair_lo_onehot;
+  reg  [    WORD_W-1:0] gx_res_pair_lo_word;
+  reg  [WORD_BITS-1:0] gx_res_pair_lo_onehot;
   reg                    gx_res_pair_hi_pad;
-  reg  [           63:0] gx_res_pair_hi_onehot;
+  reg  [WORD_BITS-1:0] gx_res_pair_hi_onehot;
   reg                    gx_res_pair_last;
   reg                    gx_res_pend_next;
-  reg  [           63:0] gx_res_pend_next_bits;
+  reg  [WORD_BITS-1:0] gx_res_pend_next_bits;
 
   // Output FIFO
   reg  [           31:0] gx_res_of_data_q      [0:OF_DEPTH-1];
@@ -152,11 +157,11 @@ module gx_res_out (
   reg  [           31:0] gx_res_y_data_q;
   reg                    gx_res_y_last_q;
   reg                    gx_res_y_head_q;
-  reg  [    GX_L2_W-1:0] gx_res_y_lo_word_q;
-  reg  [           63:0] gx_res_y_lo_onehot_q;
+  reg  [    WORD_W-1:0] gx_res_y_lo_word_q;
+  reg  [WORD_BITS-1:0] gx_res_y_lo_onehot_q;
   reg                    gx_res_y_hi_pad_q;
-  reg  [    GX_L2_W-1:0] gx_res_y_hi_word_q;
-  reg  [           63:0] gx_res_y_hi_onehot_q;
+  reg  [    WORD_W-1:0] gx_res_y_hi_word_q;
+  reg  [WORD_BITS-1:0] gx_res_y_hi_onehot_q;
   wire [       ID_W-1:0] gx_res_y_lo_id;
   wire [       ID_W-1:0] gx_res_y_hi_id;
   wire                   gx_res_of_pop;
@@ -165,21 +170,21 @@ module gx_res_out (
   wire                   gx_res_tail_push;
 
   // Count set bits at or below each position, saturating at two
-  function [127:0] low_counts;
-    input [63:0] bits;
-    reg [63:0] one;
-    reg [63:0] two;
-    reg [63:0] one_next;
-    reg [63:0] two_next;
+  function [2*WORD_BITS-1:0] low_counts;
+    input [WORD_BITS-1:0] bits;
+    reg [WORD_BITS-1:0] one;
+    reg [WORD_BITS-1:0] two;
+    reg [WORD_BITS-1:0] one_next;
+    reg [WORD_BITS-1:0] two_next;
     integer span;
     integer i;
     begin
       one = bits;
-      two = 64'd0;
-      for (span = 1; span < 64; span = span * 2) begin
+      two = {WORD_BITS{1'b0}};
+      for (span = 1; span < WORD_BITS; span = span * 2) begin
         one_next = one;
         two_next = two;
-        for (i = span; i < 64; i = i + 1) begin
+        for (i = span; i < WORD_BITS; i = i + 1) begin
           one_next[i] = one[i] | one[i-span];
           two_next[i] = two[i] | two[i-span] | (one[i] & one[i-span]);
         end
@@ -191,42 +196,42 @@ module gx_res_out (
   endfunction
 
   // Set each summary bit that has a set bit below it
-  function [GX_L2_WORDS-1:0] low_any;
-    input [GX_L2_WORDS-1:0] bits;
-    reg [GX_L2_WORDS-1:0] one;
+  function [WORDS-1:0] low_any;
+    input [WORDS-1:0] bits;
+    reg [WORDS-1:0] one;
     integer span;
     integer i;
     begin
       one = bits;
-      for (span = 1; span < GX_L2_WORDS; span = span * 2) begin
-        for (i = GX_L2_WORDS - 1; i >= span; i = i - 1) one[i] = one[i] | one[i-span];
+      for (span = 1; span < WORDS; span = span * 2) begin
+        for (i = WORDS - 1; i >= span; i = i - 1) one[i] = one[i] | one[i-span];
       end
       low_any = one << 1;
     end
   endfunction
 
-  function [GX_L2_W-1:0] encode_word;
-    input [GX_L2_WORDS-1:0] onehot;
+  function [WORD_W-1:0] encode_word;
+    input [WORDS-1:0] onehot;
     integer i;
     begin
-      encode_word = {GX_L2_W{1'b0}};
-      for (i = 0; i < GX_L2_WORDS; i = i + 1) begin
-        if (onehot[i]) encode_word = encode_word | i[GX_L2_W-1:0];
+      encode_word = {WORD_W{1'b0}};
+      for (i = 0; i < WORDS; i = i + 1) begin
+        if (onehot[i]) encode_word = encode_word | i[WORD_W-1:0];
       end
     end
   endfunction
 
   // Count set bits, saturating at five
   function [2:0] count_sat;
-    input [63:0] bits;
-    reg [2:0] level[0:63];
+    input [WORD_BITS-1:0] bits;
+    reg [2:0] level[0:WORD_BITS-1];
     reg [3:0] sum;
     integer span;
     integer i;
     begin
-      for (i = 0; i < 64; i = i + 1) level[i] = {2'b00, bits[i]};
-      for (span = 1; span < 64; span = span * 2) begin
-        for (i = 0; i < 64; i = i + 2 * span) begin
+      for (i = 0; i < WORD_BITS; i = i + 1) level[i] = {2'b00, bits[i]};
+      for (span = 1; span < WORD_BITS; span = span * 2) begin
+        for (i = 0; i < WORD_BITS; i = i + 2 * span) begin
           sum = {1'b0, level[i]} + {1'b0, level[i+span]};
           level[i] = (sum > 4'd5) ? 3'd5 : sum[2:0];
         end
@@ -236,11 +241,11 @@ module gx_res_out (
   endfunction
 
   function [BIT_W-1:0] encode;
-    input [63:0] onehot;
+    input [WORD_BITS-1:0] onehot;
     integer i;
     begin
       encode = {BIT_W{1'b0}};
-      for (i = 0; i < 64; i = i + 1) begin
+      for (i = 0; i < WORD_BITS; i = i + 1) begin
         if (onehot[i]) encode = encode | i[BIT_W-1:0];
       end
     end
@@ -305,10 +310,10 @@ module gx_res_out (
   end
 
   // Find the two lowest IDs of the current word
-  assign gx_res_cur_below = low_counts({gx_res_cur_bits_q[62:0], 1'b0});
-  assign gx_res_cur_first = gx_res_cur_bits_q & ~gx_res_cur_below[63:0];
-  assign gx_res_cur_second = gx_res_cur_bits_q & gx_res_cur_below[63:0] & ~gx_res_cur_below[127:64];
-  assign gx_res_cur_rest = gx_res_cur_bits_q & gx_res_cur_below[127:64];
+  assign gx_res_cur_below = low_counts({gx_res_cur_bits_q[WORD_BITS-2:0], 1'b0});
+  assign gx_res_cur_first = gx_res_cur_bits_q & ~gx_res_cur_below[WORD_BITS-1:0];
+  assign gx_res_cur_second = gx_res_cur_bits_q & gx_res_cur_below[WORD_BITS-1:0] & ~gx_res_cur_below[2*WORD_BITS-1:WORD_BITS];
+  assign gx_res_cur_rest = gx_res_cur_bits_q & gx_res_cur_below[2*WORD_BITS-1:WORD_BITS];
   assign gx_res_cur_count = count_sat(gx_res_cur_bits_q);
 
   // Pair the IDs in ascending order, carrying an odd one into the next word
@@ -440,10 +445,10 @@ module gx_res_out (
   end
 
   assign gx_res_y_lo_id = {
-    {(ID_W - GX_L2_W - BIT_W) {1'b0}}, gx_res_y_lo_word_q, encode(gx_res_y_lo_onehot_q)
+    {(ID_W - WORD_W - BIT_W) {1'b0}}, gx_res_y_lo_word_q, encode(gx_res_y_lo_onehot_q)
   };
   assign gx_res_y_hi_id = gx_res_y_hi_pad_q ? ID_PAD : {
-    {(ID_W - GX_L2_W - BIT_W) {1'b0}}, gx_res_y_hi_word_q, encode(
+    {(ID_W - WORD_W - BIT_W) {1'b0}}, gx_res_y_hi_word_q, encode(
       gx_res_y_hi_onehot_q
   )};
   assign gx_res_of_push = gx_res_y_valid_q;

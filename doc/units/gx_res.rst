@@ -37,7 +37,8 @@ Ports
    * - ``gx_res_idle``
      - out
      - 1
-     - No event, document or result word is inside the unit
+     - No event, open document, packet or table access is inside the unit,
+       and neither an event nor a request on select 10 or 11 is offered
    * - ``gx_res_ready``
      - out
      - 1
@@ -66,7 +67,8 @@ the updates of its own accepts.
        a four-entry event FIFO
    * - Issue
      - The FIFO head starts once the buffer of its document is free. An
-       ``ACCEPT`` reads the query list at its first item, an ``EXC`` is
+       ``ACCEPT`` issues the items of its list one a cycle, reading the query
+       list at each, and leaves the FIFO with its last item. An ``EXC`` is
        recorded if it is the document's first, and a ``DOC_END`` closes the
        buffer and switches to the other one
    * - Q1, Q2
@@ -76,19 +78,25 @@ the updates of its own accepts.
        is sampled. An item whose word index lies past the bitmap is dropped
    * - U1, U2
      - The stored word (zero when the summary bit was clear) is merged with
-       the mask and written back, and the summary bit is set. A document end
-       reaching U2 hands its buffer to the walk
+       the mask and written back, and the summary bit is set. The mask bits
+       that were clear in the stored word are kept as the item's new bits
    * - U3
-     - A first item that found all its mask bits clear adds the list's query
-       count to the document's count and releases a waiting multi-item list
+     - The new bits are counted in four quarters. A document end reaching U3
+       hands its buffer to the walk
+   * - U4
+     - The quarter counts are added to the document's count
 
-A list with one item takes one issue cycle, so single-item lists run at one
-accept event a cycle. A list with more items issues its first item and waits
-about five cycles for that item's verdict. When the list was already taken,
-the rest is skipped, and otherwise the remaining items are issued one a cycle.
-A document end is therefore delayed by the items issued ahead of it, and the
-header follows about ten cycles after a document end that meets an empty
-pipeline.
+The issuer never waits for an earlier item, so a list of ``n`` items takes
+``n`` issue cycles whether or not its queries were already set. Single-item
+lists therefore run at one accept event a cycle, and longer lists at one item
+a cycle (about 0.09 accept events a cycle for the unit test's lists of four
+and 64 items). A document end takes one issue cycle, and the header follows
+about eleven cycles after a document end that meets an empty pipeline.
+
+The count of a document is the number of bits its items set for the first
+time, so it equals the number of IDs in the bitmap whatever the accept
+stream repeats. The accept map's count field is stored and read back but not
+used.
 
 Bitmap
 ------
@@ -112,7 +120,9 @@ A U0 read sees every write requested at least one cycle earlier. The two
 writes requested in the two cycles before an item reaches U2 are kept with
 their buffer, word and data, and the newer matching one replaces the stored
 word. The summary bit sampled at U0 covers the same writes as the read, so
-the two always agree.
+the two always agree. Items of consecutive lists can hit one word in
+consecutive cycles, and this forwarding is what keeps their new bits, and so
+the count, exact.
 
 Output
 ------
@@ -153,28 +163,57 @@ sequence number to zero and starts the sweep, which writes zero to every word
 of both buffers in ``GX_L2_WORDS`` cycles. ``gx_res_ready`` rises when it
 ends, and until then ``gx_res_ae_ready`` and ``m_axis_tvalid`` stay low.
 
+Parameters
+----------
+
+The sizes come from the build, and only the proof sets smaller ones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Build value
+     - Meaning
+   * - ``STATES``
+     - ``GX_QUERIES``
+     - Accept map entries
+   * - ``ITEMS``
+     - ``GX_QUERIES``
+     - Query list items
+   * - ``WORDS``
+     - ``GX_L2_WORDS``
+     - Bitmap words per buffer, a power of two of at least two
+   * - ``WORD_BITS``
+     - 64
+     - Bits per bitmap word, a power of two of at least four. Mask bits above
+       it are ignored
+
 Verification notes
 ------------------
 
 The bound checker ``gx_res_chk`` covers the output handshake, the table ack
 pulse and zero read data, the event, word and output FIFOs, the separation
 of the filled and walked buffers, the rule that a busy buffer takes no item,
-and the sweep.
+the issuer's rule that it never idles while an event waits for a free
+buffer, and the sweep.
 
 The unit test in ``dv/unit/res`` loads a random query set over the table
-bus, with one state whose list has an item in every word and states whose
-list is a single item, and drives documents of random accepts, first and
-repeated violations, and back-pressure. Its expected packets come from the
-query sets alone. It checks the header latency with the output always ready
-(at most 12 cycles), one single-item accept a cycle, a reset part way through
-a packet, and read-back of both tables. Run it with a random start state to
-exercise the summary-bit rule.
+bus, with one state whose list has an item in every word, states whose list
+is a single item and states whose list has four items, and drives documents
+of random accepts, first and repeated violations, and back-pressure. Its
+expected packets come from the query sets alone. It checks the header latency
+with the output always ready (at most 12 cycles), one single-item accept a
+cycle, one list item a cycle for multi-item lists back to back (once with
+every list new to its document and once with every list repeated, so already
+taken), a reset part way through a packet, and read-back of both tables. The
+properties of ``dv/formal/gx_res_props_sva.sv`` are bound in as well. Run it
+with a random start state to exercise the summary-bit rule.
+
+The proof ``dv/formal/gx_res.sby`` and its limits are described in
+``dv/formal/README.rst``.
 
 Keep in mind when you check results:
 
-* The count in the header is the sum of the accept map counts of the lists
-  taken, and the IDs come from the bitmap. Both agree only for a consistent
-  image, in which every query belongs to one list and the count field equals
-  the number of mask bits.
-* A list is judged taken when any bit of its first item is already set.
+* The count in the header is the number of IDs in the bitmap, whatever the
+  accept map count fields hold.
 * An accept map entry with an item count of zero is treated as one item.

@@ -1,6 +1,7 @@
 // Checker of the result unit
 module gx_res_chk #(
-    parameter CNT_W = 13
+    parameter CNT_W = 13,
+    parameter WORD_BITS = 64
 ) (
     input wire clk,
     input wire rst_n,
@@ -19,16 +20,16 @@ module gx_res_chk #(
     input wire [2:0] gx_res_ef_used_q,
     input wire gx_res_ef_push,
     input wire gx_res_ef_pop,
-    input wire [1:0] gx_res_iss_state_q,
+    input wire gx_res_iss_state_q,
     input wire gx_res_iss_item,
     input wire gx_res_iss_buf_q,
     input wire [1:0] gx_res_busy_q,
-    input wire gx_res_decided,
+    input wire [6:0] gx_res_iss_left_q,
     input wire gx_res_u0_item,
     input wire gx_res_q2_buf_q,
     input wire gx_res_u2_write,
     input wire gx_res_u2_buf_q,
-    input wire [63:0] gx_res_u2_mask_q,
+    input wire [WORD_BITS-1:0] gx_res_u2_mask_q,
     input wire gx_res_walk_buf,
     input wire gx_res_walk_re,
     input wire gx_res_walk_we,
@@ -41,7 +42,7 @@ module gx_res_chk #(
     input wire [1:0] gx_res_out_state_q
 );
 
-  localparam [1:0] ISS_WAIT = 2'd1;
+  localparam ISS_REST = 1'b1;
   localparam [1:0] OUT_IDLE = 2'd0;
 
   // Output stream handshake
@@ -125,7 +126,7 @@ module gx_res_chk #(
   else $error("gx_res_chk: item issued to a busy buffer");
 
   res_write_sets_bits :
-  assert property (@(posedge clk) disable iff (!rst_n) gx_res_u2_write |-> gx_res_u2_mask_q != 64'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) gx_res_u2_write |-> gx_res_u2_mask_q != '0)
   else $error("gx_res_chk: summary bit set by an empty mask");
 
   res_no_access_in_sweep :
@@ -133,10 +134,17 @@ module gx_res_chk #(
       gx_res_sweep_q |-> !gx_res_u0_item && !gx_res_u2_write && !gx_res_walk_re && !gx_res_walk_we)
   else $error("gx_res_chk: bitmap access during the sweep");
 
-  // A list verdict arrives only while the issuer waits for it
-  res_verdict_awaited :
-  assert property (@(posedge clk) disable iff (!rst_n) gx_res_decided |-> gx_res_iss_state_q == ISS_WAIT)
-  else $error("gx_res_chk: list verdict without a waiting list");
+  // The issuer never waits while it holds an event for a free buffer
+  res_issue_no_bubble :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gx_res_ef_used_q != 3'd0 && !gx_res_busy_q[gx_res_iss_buf_q] |->
+      gx_res_iss_item || gx_res_ef_pop)
+  else $error("gx_res_chk: issue bubble with an event waiting");
+
+  res_list_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gx_res_iss_state_q == ISS_REST |-> gx_res_iss_left_q != 7'd0)
+  else $error("gx_res_chk: list issued past its last item");
 
   // The walk touches its buffer only while a packet is under way
   res_walk_in_packet :
@@ -147,7 +155,8 @@ module gx_res_chk #(
 endmodule
 
 bind gx_res gx_res_chk #(
-    .CNT_W(GX_CNT_W)
+    .CNT_W    (GX_CNT_W),
+    .WORD_BITS(WORD_BITS)
 ) u_gx_res_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -170,7 +179,7 @@ bind gx_res gx_res_chk #(
     .gx_res_iss_item   (gx_res_iss_item),
     .gx_res_iss_buf_q  (gx_res_iss_buf_q),
     .gx_res_busy_q     (gx_res_busy_q),
-    .gx_res_decided    (gx_res_decided),
+    .gx_res_iss_left_q (gx_res_iss_left_q),
     .gx_res_u0_item    (gx_res_u0_item),
     .gx_res_q2_buf_q   (gx_res_q2_buf_q),
     .gx_res_u2_write   (gx_res_u2_write),

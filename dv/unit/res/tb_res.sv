@@ -5,6 +5,8 @@ module tb_res;
 
   localparam int WORDS = GX_L2_WORDS;
   localparam int SINGLE = 10;
+  localparam int MULTI = 8;
+  localparam int MULTI_ITEMS = 4;
 
   logic clk = 0;
   always #5 clk = ~clk;
@@ -170,11 +172,24 @@ module tb_res;
       end
     end
 
+    // The next MULTI states own one query in each of MULTI_ITEMS distinct words
+    for (int s = SINGLE + 1; s <= SINGLE + MULTI; s++) begin
+      int words[$];
+      for (int w = 0; w < WORDS; w++) words.push_back(w);
+      words.shuffle();
+      for (int k = 0; k < MULTI_ITEMS; k++) begin
+        int q;
+        do q = 64 * words[k] + $urandom_range(63); while (owned[q]);
+        state_queries[s].push_back(q);
+        owned[q] = 1;
+      end
+    end
+
     // The rest spread over many words, a few states owning most of them
     for (int q = 0; q < GX_QUERIES; q++) begin
       if (owned[q] || $urandom_range(99) >= density_pct) continue;
-      owner = ($urandom_range(3) == 0) ? SINGLE + 1 + $urandom_range(1) :
-          SINGLE + 1 + $urandom_range(states - SINGLE - 2);
+      owner = ($urandom_range(3) == 0) ? SINGLE + MULTI + 1 + $urandom_range(1) :
+          SINGLE + MULTI + 1 + $urandom_range(states - SINGLE - MULTI - 2);
       state_queries[owner].push_back(q);
       owned[q] = 1;
     end
@@ -323,6 +338,43 @@ module tb_res;
     send_doc(events);
   endtask
 
+  // Send documents of multi-item accepts back to back and count the cycles the input took.
+  // With repeat set, one document repeats its lists, so all but the first of each are taken.
+  task automatic measure_lists(bit repeat_lists);
+    event_t events[$];
+    int docs;
+    int accepts = 0;
+    int items = 0;
+    int ends = 0;
+    int start;
+    int took;
+    docs = repeat_lists ? 1 : 20;
+    start = cycle;
+    for (int d = 0; d < docs; d++) begin
+      events = {};
+      for (int r = 0; r < (repeat_lists ? 25 : 1); r++) begin
+        for (int s = SINGLE + 1; s <= SINGLE + MULTI; s++) begin
+          events.push_back(make_event(GX_AE_ACCEPT, s));
+          accepts++;
+          items += MULTI_ITEMS;
+        end
+        events.push_back(make_event(GX_AE_ACCEPT, 0));
+        accepts++;
+        items += WORDS;
+      end
+      events.shuffle();
+      events.push_back(make_event(GX_AE_DOC_END, 0));
+      ends++;
+      send_doc(events);
+    end
+    took = cycle - start;
+    $display("tb_res: %0d accepts with %0d list items and %0d document ends took %0d cycles",
+             accepts, items, ends, took);
+    $display("tb_res: %0.3f accepts and %0.3f list items a cycle", real'(accepts) / took,
+             real'(items) / took);
+    check(took <= items + ends + 8, "one list item a cycle with multi-item lists");
+  endtask
+
   // Output: random back-pressure and packet comparison
   always @(posedge clk) begin
     #1;
@@ -446,6 +498,16 @@ module tb_res;
     busy_cycles = cycle - start;
     $display("tb_res: %0d single-item accepts took %0d cycles", events.size() - 1, busy_cycles);
     check(busy_cycles <= events.size() + 2, "one single-item accept a cycle");
+    wait_idle();
+
+    // Throughput: multi-item lists back to back, each list new to its document
+    $display("tb_res: multi-item throughput, new lists");
+    measure_lists(0);
+    wait_idle();
+
+    // Throughput: multi-item lists back to back, every list already taken
+    $display("tb_res: multi-item throughput, lists already taken");
+    measure_lists(1);
     wait_idle();
 
     // Random documents back to back under back-pressure
