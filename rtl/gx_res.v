@@ -38,6 +38,7 @@ module gx_res (
   parameter ITEMS = GX_QUERIES;
   parameter WORDS = GX_L2_WORDS;
   parameter WORD_BITS = 64;
+  parameter SEQ_BITS = GX_SEQ_W;
 
   input wire clk;
   input wire rst_n;
@@ -612,7 +613,8 @@ module gx_res (
   // Walk and send the results, one document at a time
   gx_res_out #(
       .WORDS    (WORDS),
-      .WORD_BITS(WORD_BITS)
+      .WORD_BITS(WORD_BITS),
+      .SEQ_BITS (SEQ_BITS)
   ) u_out (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -35,6 +35,7 @@ module gx_res_out (
   // Bitmap size, set by the result unit
   parameter WORDS = GX_L2_WORDS;
   parameter WORD_BITS = 64;
+  parameter SEQ_BITS = GX_SEQ_W;
   localparam WORD_W = $clog2(WORDS);
   localparam BIT_W = $clog2(WORD_BITS);
 
@@ -78,7 +79,8 @@ module gx_res_out (
   localparam [1:0] OUT_CLEAR = 2'd3;
 
   reg  [            1:0] gx_res_out_state_q;
-  reg  [   GX_SEQ_W-1:0] gx_res_seq_q;
+  reg  [   SEQ_BITS-1:0] gx_res_seq_q;
+  wire [   GX_SEQ_W-1:0] gx_res_seq_field;
 
   // Summary scan
   wire [WORDS-1:0] gx_res_scan_below;
@@ -395,6 +397,8 @@ module gx_res_out (
   end
 
   // Send the header as soon as the document is handed over
+  assign gx_res_seq_field = {{(GX_SEQ_W - SEQ_BITS) {1'b0}}, gx_res_seq_q};
+
   assign gx_res_doc_take = (gx_res_out_state_q == OUT_IDLE) && gx_res_doc_valid && gx_res_of_room;
   assign gx_res_tail_push = (gx_res_out_state_q == OUT_TAIL) && gx_res_of_room;
   assign gx_res_doc_done = (gx_res_doc_take && !gx_res_doc_fail && (gx_res_walk_sum == 0)) ||
@@ -411,10 +415,10 @@ module gx_res_out (
       gx_res_y_next_raw  = 1'b1;
       gx_res_y_next_head = 1'b1;
       gx_res_y_next_last = !gx_res_doc_fail && (gx_res_walk_sum == 0);
-      gx_res_y_next_data = {1'b0, gx_res_doc_count, GX_ST_OK, gx_res_seq_q};
+      gx_res_y_next_data = {1'b0, gx_res_doc_count, GX_ST_OK, gx_res_seq_field};
       if (gx_res_doc_fail) begin
         gx_res_y_next_data = {
-          1'b0, {(GX_CNT_W - 4) {1'b0}}, gx_res_doc_code, gx_res_doc_status, gx_res_seq_q
+          1'b0, {(GX_CNT_W - 4) {1'b0}}, gx_res_doc_code, gx_res_doc_status, gx_res_seq_field
         };
       end
     end else if (gx_res_tail_push) begin
@@ -460,7 +464,7 @@ module gx_res_out (
     if (!rst_n) begin
       gx_res_out_state_q <= OUT_IDLE;
       gx_res_walk_buf    <= 1'b0;
-      gx_res_seq_q       <= {GX_SEQ_W{1'b0}};
+      gx_res_seq_q       <= {SEQ_BITS{1'b0}};
     end else begin
       case (gx_res_out_state_q)
         OUT_IDLE: begin

@@ -7,3 +7,4 @@ rtl/gx_res_out.v
 rtl/gx_res.v
 dv/checkers/gx_res_chk.sv
 dv/unit/res/tb_res.sv
+-f dv/formal/res_props.f
