@@ -89,9 +89,10 @@ the updates of its own accepts.
 The issuer never waits for an earlier item, so a list of ``n`` items takes
 ``n`` issue cycles whether or not its queries were already set. Single-item
 lists therefore run at one accept event a cycle, and longer lists at one item
-a cycle (about 0.09 accept events a cycle for the unit test's lists of four
-and 64 items). A document end takes one issue cycle, and the header follows
-about eleven cycles after a document end that meets an empty pipeline.
+a cycle, which is one accept event every ``n`` cycles because the query list
+has a single port. A document end takes one issue cycle, and the header
+follows about eleven cycles after a document end that meets an empty
+pipeline.
 
 The count of a document is the number of bits its items set for the first
 time, so it equals the number of IDs in the bitmap whatever the accept
@@ -208,6 +209,25 @@ every list new to its document and once with every list repeated, so already
 taken), a reset part way through a packet, and read-back of both tables. The
 properties of ``dv/formal/gx_res_props_sva.sv`` are bound in as well. Run it
 with a random start state to exercise the summary-bit rule.
+
+.. list-table:: Unit test figures (``make test TEST_ONLY=res_unit``, large build)
+   :header-rows: 1
+
+   * - Case
+     - Measured
+   * - Header latency from the document end, output always ready
+     - at most 11 cycles
+   * - 200 single-item accepts
+     - 201 cycles
+   * - 180 accepts of lists new to their document (1,920 items, 20
+       document ends)
+     - 1,931 cycles, 0.994 items and 0.093 accepts a cycle
+   * - 225 accepts of lists already taken (2,400 items, one document end)
+     - 2,392 cycles, 1.003 items and 0.094 accepts a cycle
+
+The second throughput figure passes one item a cycle only because the
+event FIFO and the two input stages still hold events when the last one is
+taken.
 
 The proof ``dv/formal/gx_res.sby`` and its limits are described in
 ``dv/formal/README.rst``.

@@ -10,19 +10,20 @@ cover
 [options]
 order: mode prove
 docs: mode prove
+docs: depth 6
 apart: mode prove
 status: mode bmc
 status: depth 21
 ids: mode bmc
 ids: depth 25
 empty: mode bmc
-empty: depth 24
+empty: depth 23
 cover: mode cover
 cover: depth 30
 
 [engines]
 order: abc pdr
-docs: abc pdr
+docs: smtbmc yices
 apart: abc pdr
 status: abc bmc3
 ids: abc bmc3

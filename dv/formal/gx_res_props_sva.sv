@@ -22,6 +22,12 @@ module gx_res_props_sva (
     input logic        gx_res_u2_buf_q,
     input logic        gx_res_u4_valid_q,
     input logic        gx_res_u4_buf_q,
+    input logic        gx_res_iss_open_q,
+    input logic        gx_res_iss_buf_q,
+    input logic [ 1:0] gx_res_sum_any,
+    input logic [ 1:0] gx_res_count_any,
+    input logic [ 5:0] gx_res_items,
+    input logic [ 5:0] gx_res_item_bufs,
     input logic [ 2:0] gx_res_of_used_q,
     input logic [ 1:0] gx_res_of_rd_q,
     input logic [ 1:0] gx_res_of_wr_q,
@@ -49,7 +55,10 @@ module gx_res_props_sva (
     input logic        gx_res_p1_valid_q,
     input logic        gx_res_p2_valid_q,
     input logic [ 4:0] gx_res_mark_bufs,
-    input logic [ 1:0] gx_res_busy_q
+    input logic [ 1:0] gx_res_busy_q,
+    input logic        gx_res_iss_state_q,
+    input logic        gx_res_head_accept,
+    input logic [ 6:0] gx_res_iss_left_q
 );
 
   localparam logic [1:0] AE_ACCEPT = 2'd1;
@@ -213,6 +222,12 @@ module gx_res_props_sva (
         gx_res_ef_wr_q - gx_res_ef_rd_q == gx_res_ef_used_q[1:0] && held_docs == open_docs &&
         3'(gx_res_ef_used_q) + 3'(gx_res_p1_valid_q) + 3'(gx_res_p2_valid_q) <= 3'd4;
 
+    // A list part way is the head event, an accept, and its buffer is free
+    if (gx_res_iss_state_q) begin
+      docs_ok = docs_ok && gx_res_ef_used_q != 3'd0 && gx_res_head_accept &&
+          !gx_res_busy_q[gx_res_iss_buf_q] && gx_res_iss_left_q != 7'd0;
+    end
+
     // Each busy buffer holds one document: a mark on its way, a hand-over or a walk
     for (int b = 0; b < 2; b++) begin
       logic [2:0] stages;
@@ -330,6 +345,20 @@ module gx_res_props_sva (
   assert property (@(posedge clk) disable iff (!rst_n) gx_res_u4_valid_q |-> !handed[gx_res_u4_buf_q])
   else $error("gx_res_props: count of a handed-over buffer");
 
+  // A buffer starts each document clean: no summary bit, no count and no item on its way
+  logic start_clean;
+  always_comb begin
+    start_clean = !gx_res_sum_any[gx_res_iss_buf_q] && !gx_res_count_any[gx_res_iss_buf_q];
+    for (int k = 0; k < 6; k++) begin
+      if (gx_res_items[k] && gx_res_item_bufs[k] == gx_res_iss_buf_q) start_clean = 1'b0;
+    end
+  end
+
+  fill_starts_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !gx_res_iss_open_q && !gx_res_busy_q[gx_res_iss_buf_q] |-> start_clean)
+  else $error("gx_res_props: document starts on a buffer that is not clean");
+
 endmodule
 
 bind gx_res gx_res_props_sva u_gx_res_props_sva (
@@ -355,6 +384,26 @@ bind gx_res gx_res_props_sva u_gx_res_props_sva (
     .gx_res_u2_buf_q   (gx_res_u2_buf_q),
     .gx_res_u4_valid_q (gx_res_u4_valid_q),
     .gx_res_u4_buf_q   (gx_res_u4_buf_q),
+    .gx_res_iss_open_q (gx_res_iss_open_q),
+    .gx_res_iss_buf_q  (gx_res_iss_buf_q),
+    .gx_res_sum_any    ({gx_res_sum_q[1] != '0, gx_res_sum_q[0] != '0}),
+    .gx_res_count_any  ({gx_res_count_q[1] != '0, gx_res_count_q[0] != '0}),
+    .gx_res_items      ({
+      gx_res_u4_valid_q,
+      gx_res_u3_valid_q && !gx_res_u3_mark_q,
+      gx_res_u2_valid_q && !gx_res_u2_mark_q,
+      gx_res_u1_valid_q && !gx_res_u1_mark_q,
+      gx_res_q2_valid_q && !gx_res_q2_mark_q,
+      gx_res_q1_valid_q && !gx_res_q1_mark_q
+    }),
+    .gx_res_item_bufs  ({
+      gx_res_u4_buf_q,
+      gx_res_u3_buf_q,
+      gx_res_u2_buf_q,
+      gx_res_u1_buf_q,
+      gx_res_q2_buf_q,
+      gx_res_q1_buf_q
+    }),
     .gx_res_of_used_q  (u_out.gx_res_of_used_q),
     .gx_res_of_rd_q    (u_out.gx_res_of_rd_q),
     .gx_res_of_wr_q    (u_out.gx_res_of_wr_q),
@@ -405,6 +454,9 @@ bind gx_res gx_res_props_sva u_gx_res_props_sva (
       gx_res_u3_buf_q, gx_res_u2_buf_q, gx_res_u1_buf_q, gx_res_q2_buf_q, gx_res_q1_buf_q
     }),
     .gx_res_busy_q     (gx_res_busy_q),
+    .gx_res_iss_state_q(gx_res_iss_state_q),
+    .gx_res_head_accept(gx_res_head_kind == GX_AE_ACCEPT),
+    .gx_res_iss_left_q (gx_res_iss_left_q),
     .gx_res_p1_bad     (gx_res_p1_valid_q && gx_res_p1_kind_q == GX_AE_EXC &&
         (gx_res_p1_status_q == 2'd0 || gx_res_p1_status_q == 2'd3)),
     .gx_res_p2_bad     (gx_res_p2_valid_q && gx_res_p2_kind_q == GX_AE_EXC &&
