@@ -124,12 +124,12 @@ module gx_res (
   reg  [             3:0] gx_res_p2_code_q;
 
   // Event FIFO
-  reg  [             1:0] gx_res_ef_kind_q     [0:EF_DEPTH-1];
-  reg  [      ITEM_W-1:0] gx_res_ef_first_q    [0:EF_DEPTH-1];
-  reg  [     ITEMS_W-1:0] gx_res_ef_items_q    [0:EF_DEPTH-1];
-  reg  [    GX_OFF_W-1:0] gx_res_ef_off_q      [0:EF_DEPTH-1];
-  reg  [             1:0] gx_res_ef_status_q   [0:EF_DEPTH-1];
-  reg  [             3:0] gx_res_ef_code_q     [0:EF_DEPTH-1];
+  reg  [             1:0] gx_res_ef_kind_q      [0:EF_DEPTH-1];
+  reg  [      ITEM_W-1:0] gx_res_ef_first_q     [0:EF_DEPTH-1];
+  reg  [     ITEMS_W-1:0] gx_res_ef_items_q     [0:EF_DEPTH-1];
+  reg  [    GX_OFF_W-1:0] gx_res_ef_off_q       [0:EF_DEPTH-1];
+  reg  [             1:0] gx_res_ef_status_q    [0:EF_DEPTH-1];
+  reg  [             3:0] gx_res_ef_code_q      [0:EF_DEPTH-1];
   reg  [    EF_PTR_W-1:0] gx_res_ef_wr_q;
   reg  [    EF_PTR_W-1:0] gx_res_ef_rd_q;
   reg  [      EF_PTR_W:0] gx_res_ef_used_q;
@@ -147,10 +147,10 @@ module gx_res (
   reg  [     ITEMS_W-1:0] gx_res_iss_left_q;
   reg  [             1:0] gx_res_busy_q;
   reg  [             1:0] gx_res_fail_q;
-  reg  [             1:0] gx_res_fail_status_q [         0:1];
-  reg  [             3:0] gx_res_fail_code_q   [         0:1];
-  reg  [    GX_OFF_W-1:0] gx_res_fail_off_q    [         0:1];
-  reg  [    GX_CNT_W-1:0] gx_res_count_q       [         0:1];
+  reg  [             1:0] gx_res_fail_status_q  [         0:1];
+  reg  [             3:0] gx_res_fail_code_q    [         0:1];
+  reg  [    GX_OFF_W-1:0] gx_res_fail_off_q     [         0:1];
+  reg  [    GX_CNT_W-1:0] gx_res_count_q        [         0:1];
   reg  [             1:0] gx_res_doc_ready_q;
   wire                    gx_res_iss_start;
   wire                    gx_res_iss_first;
@@ -202,8 +202,8 @@ module gx_res (
   reg  [   WORD_BITS-1:0] gx_res_u3_fresh_q;
   reg                     gx_res_u4_valid_q;
   reg                     gx_res_u4_buf_q;
-  reg  [     QUARTER_W:0] gx_res_u4_part_q     [         0:3];
-  wire [       BIT_W:0] gx_res_u4_fresh_count;
+  reg  [     QUARTER_W:0] gx_res_u4_part_q      [         0:3];
+  wire [         BIT_W:0] gx_res_u4_fresh_count;
 
   // Writes not yet visible to a bitmap read
   reg                     gx_res_fw1_valid_q;
@@ -216,8 +216,8 @@ module gx_res (
   reg  [   WORD_BITS-1:0] gx_res_fw2_data_q;
 
   // Bitmap: summary flops and the level-two memories
-  reg  [       WORDS-1:0] gx_res_sum_q         [         0:1];
-  wire [   WORD_BITS-1:0] gx_res_l2_rdata      [         0:1];
+  reg  [       WORDS-1:0] gx_res_sum_q          [         0:1];
+  wire [   WORD_BITS-1:0] gx_res_l2_rdata       [         0:1];
   wire                    gx_res_walk_buf;
   wire                    gx_res_walk_re;
   wire                    gx_res_walk_we;
@@ -361,7 +361,7 @@ module gx_res (
     end
   end
 
-  assign gx_res_head_kind  = gx_res_ef_kind_q[gx_res_ef_rd_q];
+  assign gx_res_head_kind = gx_res_ef_kind_q[gx_res_ef_rd_q];
   assign gx_res_head_first = gx_res_ef_first_q[gx_res_ef_rd_q];
   assign gx_res_head_items = gx_res_ef_items_q[gx_res_ef_rd_q];
 
@@ -488,8 +488,7 @@ module gx_res (
   end
 
   // Merge the item into the stored word, forwarding writes the read missed
-  assign gx_res_u2_stored = gx_res_u2_sum_q ? gx_res_l2_rdata[gx_res_u2_buf_q] :
-      {WORD_BITS{1'b0}};
+  assign gx_res_u2_stored = gx_res_u2_sum_q ? gx_res_l2_rdata[gx_res_u2_buf_q] : {WORD_BITS{1'b0}};
   assign gx_res_u2_fw1_hit = gx_res_fw1_valid_q && (gx_res_fw1_buf_q == gx_res_u2_buf_q) &&
       (gx_res_fw1_word_q == gx_res_u2_word_q);
   assign gx_res_u2_fw2_hit = gx_res_fw2_valid_q && (gx_res_fw2_buf_q == gx_res_u2_buf_q) &&

@@ -83,21 +83,21 @@ module gx_res_out (
   wire [   GX_SEQ_W-1:0] gx_res_seq_field;
 
   // Summary scan
-  wire [WORDS-1:0] gx_res_scan_below;
-  wire [WORDS-1:0] gx_res_scan_onehot;
+  wire [      WORDS-1:0] gx_res_scan_below;
+  wire [      WORDS-1:0] gx_res_scan_onehot;
   wire                   gx_res_scan_last;
   wire                   gx_res_scan_room;
   wire                   gx_res_scan_go;
   reg                    gx_res_s1_valid_q;
-  reg  [    WORD_W-1:0] gx_res_s1_word_q;
+  reg  [     WORD_W-1:0] gx_res_s1_word_q;
   reg                    gx_res_s1_last_q;
   reg                    gx_res_s2_valid_q;
-  reg  [    WORD_W-1:0] gx_res_s2_word_q;
+  reg  [     WORD_W-1:0] gx_res_s2_word_q;
   reg                    gx_res_s2_last_q;
 
   // Word FIFO
-  reg  [WORD_BITS-1:0] gx_res_wf_bits_q      [0:WF_DEPTH-1];
-  reg  [    WORD_W-1:0] gx_res_wf_word_q      [0:WF_DEPTH-1];
+  reg  [  WORD_BITS-1:0] gx_res_wf_bits_q      [0:WF_DEPTH-1];
+  reg  [     WORD_W-1:0] gx_res_wf_word_q      [0:WF_DEPTH-1];
   reg                    gx_res_wf_last_q      [0:WF_DEPTH-1];
   reg                    gx_res_wf_two_q       [0:WF_DEPTH-1];
   reg                    gx_res_wf_three_q     [0:WF_DEPTH-1];
@@ -108,17 +108,17 @@ module gx_res_out (
 
   // Current word and the ID waiting for a partner
   reg                    gx_res_cur_valid_q;
-  reg  [WORD_BITS-1:0] gx_res_cur_bits_q;
-  reg  [    WORD_W-1:0] gx_res_cur_word_q;
+  reg  [  WORD_BITS-1:0] gx_res_cur_bits_q;
+  reg  [     WORD_W-1:0] gx_res_cur_word_q;
   reg                    gx_res_cur_last_q;
   reg                    gx_res_pend_valid_q;
-  reg  [    WORD_W-1:0] gx_res_pend_word_q;
-  reg  [WORD_BITS-1:0] gx_res_pend_onehot_q;
+  reg  [     WORD_W-1:0] gx_res_pend_word_q;
+  reg  [  WORD_BITS-1:0] gx_res_pend_onehot_q;
   reg                    gx_res_flush_q;
   wire [2*WORD_BITS-1:0] gx_res_cur_below;
-  wire [WORD_BITS-1:0] gx_res_cur_first;
-  wire [WORD_BITS-1:0] gx_res_cur_second;
-  wire [WORD_BITS-1:0] gx_res_cur_rest;
+  wire [  WORD_BITS-1:0] gx_res_cur_first;
+  wire [  WORD_BITS-1:0] gx_res_cur_second;
+  wire [  WORD_BITS-1:0] gx_res_cur_rest;
   reg                    gx_res_cur_has_second;
   reg                    gx_res_cur_has_rest;
   wire [            2:0] gx_res_cur_count;
@@ -127,13 +127,13 @@ module gx_res_out (
   wire                   gx_res_cur_end;
   wire                   gx_res_body_end;
   reg                    gx_res_pair_push;
-  reg  [    WORD_W-1:0] gx_res_pair_lo_word;
-  reg  [WORD_BITS-1:0] gx_res_pair_lo_onehot;
+  reg  [     WORD_W-1:0] gx_res_pair_lo_word;
+  reg  [  WORD_BITS-1:0] gx_res_pair_lo_onehot;
   reg                    gx_res_pair_hi_pad;
-  reg  [WORD_BITS-1:0] gx_res_pair_hi_onehot;
+  reg  [  WORD_BITS-1:0] gx_res_pair_hi_onehot;
   reg                    gx_res_pair_last;
   reg                    gx_res_pend_next;
-  reg  [WORD_BITS-1:0] gx_res_pend_next_bits;
+  reg  [  WORD_BITS-1:0] gx_res_pend_next_bits;
 
   // Output FIFO
   reg  [           31:0] gx_res_of_data_q      [0:OF_DEPTH-1];
@@ -159,11 +159,11 @@ module gx_res_out (
   reg  [           31:0] gx_res_y_data_q;
   reg                    gx_res_y_last_q;
   reg                    gx_res_y_head_q;
-  reg  [    WORD_W-1:0] gx_res_y_lo_word_q;
-  reg  [WORD_BITS-1:0] gx_res_y_lo_onehot_q;
+  reg  [     WORD_W-1:0] gx_res_y_lo_word_q;
+  reg  [  WORD_BITS-1:0] gx_res_y_lo_onehot_q;
   reg                    gx_res_y_hi_pad_q;
-  reg  [    WORD_W-1:0] gx_res_y_hi_word_q;
-  reg  [WORD_BITS-1:0] gx_res_y_hi_onehot_q;
+  reg  [     WORD_W-1:0] gx_res_y_hi_word_q;
+  reg  [  WORD_BITS-1:0] gx_res_y_hi_onehot_q;
   wire [       ID_W-1:0] gx_res_y_lo_id;
   wire [       ID_W-1:0] gx_res_y_hi_id;
   wire                   gx_res_of_pop;

@@ -188,6 +188,9 @@ The sizes come from the build, and only the proof sets smaller ones.
      - 64
      - Bits per bitmap word, a power of two of at least four. Mask bits above
        it are ignored
+   * - ``SEQ_BITS``
+     - ``GX_SEQ_W``
+     - Width of the sequence number, which the header zero-extends to 16 bits
 
 Verification notes
 ------------------

@@ -78,7 +78,7 @@ module gx_res_props_sva (
   // Record every document's events as they are taken, the simulator's stand-in for the
   // proof's witness document
   doc_t        open_doc;
-  doc_t        docs          [$];
+  doc_t        docs                                                         [$];
   doc_t        packet_doc;
   logic [15:0] docs_in;
   wire         event_take = gx_nfa_ae_valid && gx_res_ae_ready;
@@ -107,8 +107,8 @@ module gx_res_props_sva (
   // Push each document at its end and pop it at its header, in one process
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_doc     <= '0;
-      docs_in      <= '0;
+      open_doc <= '0;
+      docs_in  <= '0;
       docs.delete();
       in_packet    <= 1'b0;
       headers      <= '0;
@@ -155,7 +155,7 @@ module gx_res_props_sva (
     logic [1:0] slot;
     logic       next_head;
     logic       form_head;
-    form_head  = gx_res_out_state_q == 2'd0 || gx_res_out_state_q == 2'd3;
+    form_head = gx_res_out_state_q == 2'd0 || gx_res_out_state_q == 2'd3;
     framing_ok = gx_res_of_used_q <= 3'd4 &&
         gx_res_of_wr_q - gx_res_of_rd_q == gx_res_of_used_q[1:0];
     if (gx_res_y_valid_q) framing_ok = framing_ok && gx_res_y_last_q == form_head;
@@ -181,13 +181,13 @@ module gx_res_props_sva (
   // item pipeline, buffers waiting for the walk and headers queued for output. Give the
   // sequence number of every queued header, and show that a violation status is never
   // 3 wherever it is held. The proof needs these as lemmas.
-  logic                docs_ok;
-  logic                seq_ok;
-  logic                status_ok;
+  logic docs_ok;
+  logic seq_ok;
+  logic status_ok;
   always_comb begin
-    logic [3:0]          held_docs;
+    logic [ 3:0] held_docs;
     logic [15:0] next_seq;
-    logic [1:0]          slot;
+    logic [ 1:0] slot;
     held_docs = 4'(gx_res_p1_end) + 4'(gx_res_p2_end) + 4'(gx_res_marks[0]) +
         4'(gx_res_marks[1]) + 4'(gx_res_marks[2]) + 4'(gx_res_marks[3]) + 4'(gx_res_marks[4]) +
         4'(gx_res_doc_ready_q[0]) + 4'(gx_res_doc_ready_q[1]);
@@ -200,17 +200,17 @@ module gx_res_props_sva (
     for (int i = 0; i < 4; i++) begin
       slot = gx_res_of_rd_q + 2'(i);
       if (3'(i) < gx_res_of_used_q && gx_res_of_head[slot]) begin
-        seq_ok   = seq_ok && gx_res_of_seq[16*slot+:16] == 16'(next_seq);
+        seq_ok = seq_ok && gx_res_of_seq[16*slot+:16] == 16'(next_seq);
         next_seq = next_seq + 1'b1;
-        held_docs   = held_docs + 4'd1;
+        held_docs = held_docs + 4'd1;
       end
     end
     if (gx_res_y_valid_q && gx_res_y_head_q) begin
-      seq_ok   = seq_ok && gx_res_y_seq == 16'(next_seq);
+      seq_ok = seq_ok && gx_res_y_seq == 16'(next_seq);
       next_seq = next_seq + 1'b1;
-      held_docs   = held_docs + 4'd1;
+      held_docs = held_docs + 4'd1;
     end
-    seq_ok  = seq_ok && gx_res_seq_q == next_seq;
+    seq_ok = seq_ok && gx_res_seq_q == next_seq;
     status_ok = !gx_res_p1_bad && !gx_res_p2_bad && gx_res_fail_bad == 2'b00 && !gx_res_y_bad;
     for (int i = 0; i < 4; i++) begin
       slot = gx_res_ef_rd_q + 2'(i);
@@ -342,7 +342,8 @@ module gx_res_props_sva (
   else $error("gx_res_props: fill write of a handed-over buffer");
 
   count_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) gx_res_u4_valid_q |-> !handed[gx_res_u4_buf_q])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gx_res_u4_valid_q |-> !handed[gx_res_u4_buf_q])
   else $error("gx_res_props: count of a handed-over buffer");
 
   // A buffer starts each document clean: no summary bit, no count and no item on its way
@@ -362,33 +363,33 @@ module gx_res_props_sva (
 endmodule
 
 bind gx_res gx_res_props_sva u_gx_res_props_sva (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .gx_nfa_ae_valid   (gx_nfa_ae_valid),
-    .gx_nfa_ae_kind    (gx_nfa_ae_kind),
-    .gx_nfa_ae_off     (gx_nfa_ae_off),
-    .gx_nfa_ae_status  (gx_nfa_ae_status),
-    .gx_nfa_ae_code    (gx_nfa_ae_code),
-    .gx_res_ae_ready   (gx_res_ae_ready),
-    .m_axis_tdata      (m_axis_tdata),
-    .m_axis_tlast      (m_axis_tlast),
-    .m_axis_tvalid     (m_axis_tvalid),
-    .m_axis_tready     (m_axis_tready),
-    .gx_res_idle       (gx_res_idle),
+    .clk(clk),
+    .rst_n(rst_n),
+    .gx_nfa_ae_valid(gx_nfa_ae_valid),
+    .gx_nfa_ae_kind(gx_nfa_ae_kind),
+    .gx_nfa_ae_off(gx_nfa_ae_off),
+    .gx_nfa_ae_status(gx_nfa_ae_status),
+    .gx_nfa_ae_code(gx_nfa_ae_code),
+    .gx_res_ae_ready(gx_res_ae_ready),
+    .m_axis_tdata(m_axis_tdata),
+    .m_axis_tlast(m_axis_tlast),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .gx_res_idle(gx_res_idle),
     .gx_res_doc_ready_q(gx_res_doc_ready_q),
-    .gx_res_walk_buf   (gx_res_walk_buf),
+    .gx_res_walk_buf(gx_res_walk_buf),
     .gx_res_out_state_q(u_out.gx_res_out_state_q),
-    .gx_res_u0_item    (gx_res_u0_item),
-    .gx_res_q2_buf_q   (gx_res_q2_buf_q),
-    .gx_res_u2_write   (gx_res_u2_write),
-    .gx_res_u2_buf_q   (gx_res_u2_buf_q),
-    .gx_res_u4_valid_q (gx_res_u4_valid_q),
-    .gx_res_u4_buf_q   (gx_res_u4_buf_q),
-    .gx_res_iss_open_q (gx_res_iss_open_q),
-    .gx_res_iss_buf_q  (gx_res_iss_buf_q),
-    .gx_res_sum_any    ({gx_res_sum_q[1] != '0, gx_res_sum_q[0] != '0}),
-    .gx_res_count_any  ({gx_res_count_q[1] != '0, gx_res_count_q[0] != '0}),
-    .gx_res_items      ({
+    .gx_res_u0_item(gx_res_u0_item),
+    .gx_res_q2_buf_q(gx_res_q2_buf_q),
+    .gx_res_u2_write(gx_res_u2_write),
+    .gx_res_u2_buf_q(gx_res_u2_buf_q),
+    .gx_res_u4_valid_q(gx_res_u4_valid_q),
+    .gx_res_u4_buf_q(gx_res_u4_buf_q),
+    .gx_res_iss_open_q(gx_res_iss_open_q),
+    .gx_res_iss_buf_q(gx_res_iss_buf_q),
+    .gx_res_sum_any({gx_res_sum_q[1] != '0, gx_res_sum_q[0] != '0}),
+    .gx_res_count_any({gx_res_count_q[1] != '0, gx_res_count_q[0] != '0}),
+    .gx_res_items({
       gx_res_u4_valid_q,
       gx_res_u3_valid_q && !gx_res_u3_mark_q,
       gx_res_u2_valid_q && !gx_res_u2_mark_q,
@@ -396,7 +397,7 @@ bind gx_res gx_res_props_sva u_gx_res_props_sva (
       gx_res_q2_valid_q && !gx_res_q2_mark_q,
       gx_res_q1_valid_q && !gx_res_q1_mark_q
     }),
-    .gx_res_item_bufs  ({
+    .gx_res_item_bufs({
       gx_res_u4_buf_q,
       gx_res_u3_buf_q,
       gx_res_u2_buf_q,
@@ -404,64 +405,64 @@ bind gx_res gx_res_props_sva u_gx_res_props_sva (
       gx_res_q2_buf_q,
       gx_res_q1_buf_q
     }),
-    .gx_res_of_used_q  (u_out.gx_res_of_used_q),
-    .gx_res_of_rd_q    (u_out.gx_res_of_rd_q),
-    .gx_res_of_wr_q    (u_out.gx_res_of_wr_q),
-    .gx_res_of_head    ({
+    .gx_res_of_used_q(u_out.gx_res_of_used_q),
+    .gx_res_of_rd_q(u_out.gx_res_of_rd_q),
+    .gx_res_of_wr_q(u_out.gx_res_of_wr_q),
+    .gx_res_of_head({
       u_out.gx_res_of_head_q[3],
       u_out.gx_res_of_head_q[2],
       u_out.gx_res_of_head_q[1],
       u_out.gx_res_of_head_q[0]
     }),
-    .gx_res_of_last    ({
+    .gx_res_of_last({
       u_out.gx_res_of_last_q[3],
       u_out.gx_res_of_last_q[2],
       u_out.gx_res_of_last_q[1],
       u_out.gx_res_of_last_q[0]
     }),
-    .gx_res_y_valid_q  (u_out.gx_res_y_valid_q),
-    .gx_res_y_head_q   (u_out.gx_res_y_head_q),
-    .gx_res_y_last_q   (u_out.gx_res_y_last_q),
-    .gx_res_y_seq      (u_out.gx_res_y_data_q[15:0]),
-    .gx_res_of_seq     ({
+    .gx_res_y_valid_q(u_out.gx_res_y_valid_q),
+    .gx_res_y_head_q(u_out.gx_res_y_head_q),
+    .gx_res_y_last_q(u_out.gx_res_y_last_q),
+    .gx_res_y_seq(u_out.gx_res_y_data_q[15:0]),
+    .gx_res_of_seq({
       u_out.gx_res_of_data_q[3][15:0],
       u_out.gx_res_of_data_q[2][15:0],
       u_out.gx_res_of_data_q[1][15:0],
       u_out.gx_res_of_data_q[0][15:0]
     }),
-    .gx_res_seq_q      (u_out.gx_res_seq_q),
-    .gx_res_p1_end     (gx_res_p1_valid_q && gx_res_p1_kind_q == GX_AE_DOC_END),
-    .gx_res_p2_end     (gx_res_p2_valid_q && gx_res_p2_kind_q == GX_AE_DOC_END),
-    .gx_res_ef_end     ({
+    .gx_res_seq_q(u_out.gx_res_seq_q),
+    .gx_res_p1_end(gx_res_p1_valid_q && gx_res_p1_kind_q == GX_AE_DOC_END),
+    .gx_res_p2_end(gx_res_p2_valid_q && gx_res_p2_kind_q == GX_AE_DOC_END),
+    .gx_res_ef_end({
       gx_res_ef_kind_q[3] == GX_AE_DOC_END,
       gx_res_ef_kind_q[2] == GX_AE_DOC_END,
       gx_res_ef_kind_q[1] == GX_AE_DOC_END,
       gx_res_ef_kind_q[0] == GX_AE_DOC_END
     }),
-    .gx_res_ef_rd_q    (gx_res_ef_rd_q),
-    .gx_res_ef_wr_q    (gx_res_ef_wr_q),
-    .gx_res_ef_used_q  (gx_res_ef_used_q),
-    .gx_res_marks      ({
+    .gx_res_ef_rd_q(gx_res_ef_rd_q),
+    .gx_res_ef_wr_q(gx_res_ef_wr_q),
+    .gx_res_ef_used_q(gx_res_ef_used_q),
+    .gx_res_marks({
       gx_res_u3_valid_q && gx_res_u3_mark_q,
       gx_res_u2_valid_q && gx_res_u2_mark_q,
       gx_res_u1_valid_q && gx_res_u1_mark_q,
       gx_res_q2_valid_q && gx_res_q2_mark_q,
       gx_res_q1_valid_q && gx_res_q1_mark_q
     }),
-    .gx_res_p1_valid_q (gx_res_p1_valid_q),
-    .gx_res_p2_valid_q (gx_res_p2_valid_q),
-    .gx_res_mark_bufs  ({
+    .gx_res_p1_valid_q(gx_res_p1_valid_q),
+    .gx_res_p2_valid_q(gx_res_p2_valid_q),
+    .gx_res_mark_bufs({
       gx_res_u3_buf_q, gx_res_u2_buf_q, gx_res_u1_buf_q, gx_res_q2_buf_q, gx_res_q1_buf_q
     }),
-    .gx_res_busy_q     (gx_res_busy_q),
+    .gx_res_busy_q(gx_res_busy_q),
     .gx_res_iss_state_q(gx_res_iss_state_q),
     .gx_res_head_accept(gx_res_head_kind == GX_AE_ACCEPT),
-    .gx_res_iss_left_q (gx_res_iss_left_q),
+    .gx_res_iss_left_q(gx_res_iss_left_q),
     .gx_res_p1_bad     (gx_res_p1_valid_q && gx_res_p1_kind_q == GX_AE_EXC &&
         (gx_res_p1_status_q == 2'd0 || gx_res_p1_status_q == 2'd3)),
     .gx_res_p2_bad     (gx_res_p2_valid_q && gx_res_p2_kind_q == GX_AE_EXC &&
         (gx_res_p2_status_q == 2'd0 || gx_res_p2_status_q == 2'd3)),
-    .gx_res_ef_bad     ({
+    .gx_res_ef_bad({
       gx_res_ef_kind_q[3] == GX_AE_EXC &&
           (gx_res_ef_status_q[3] == 2'd0 || gx_res_ef_status_q[3] == 2'd3),
       gx_res_ef_kind_q[2] == GX_AE_EXC &&
@@ -471,11 +472,11 @@ bind gx_res gx_res_props_sva u_gx_res_props_sva (
       gx_res_ef_kind_q[0] == GX_AE_EXC &&
           (gx_res_ef_status_q[0] == 2'd0 || gx_res_ef_status_q[0] == 2'd3)
     }),
-    .gx_res_fail_bad   ({
+    .gx_res_fail_bad({
       gx_res_fail_q[1] && (gx_res_fail_status_q[1] == 2'd0 || gx_res_fail_status_q[1] == 2'd3),
       gx_res_fail_q[0] && (gx_res_fail_status_q[0] == 2'd0 || gx_res_fail_status_q[0] == 2'd3)
     }),
-    .gx_res_of_bad     ({
+    .gx_res_of_bad({
       u_out.gx_res_of_head_q[3] &&
           (u_out.gx_res_of_data_q[3][31] || u_out.gx_res_of_data_q[3][17:16] == 2'd3),
       u_out.gx_res_of_head_q[2] &&

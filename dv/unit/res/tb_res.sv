@@ -348,7 +348,7 @@ module tb_res;
     int ends = 0;
     int start;
     int took;
-    docs = repeat_lists ? 1 : 20;
+    docs  = repeat_lists ? 1 : 20;
     start = cycle;
     for (int d = 0; d < docs; d++) begin
       events = {};
