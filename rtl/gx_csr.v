@@ -44,7 +44,7 @@ module gx_csr (
     gx_res_idle,
     gx_stk_ready,
     gx_res_ready,
-    gx_ing_in_doc,
+    gx_ing_idle,
     gx_ing_bytes,
     gx_res_done,
     gx_res_done_status,
@@ -132,10 +132,6 @@ module gx_csr (
   localparam [GX_CSR_WORD_W-1:0] GX_CSR_W_CNT_MAL_BASE = 10'h050;
   localparam [GX_CSR_WORD_W-1:0] GX_CSR_W_CNT_OVF_BASE = 10'h060;
 
-  // Settle counter limit, one less than the quiet cycles before DRAINED
-  localparam GX_CSR_SETTLE_W = 4;
-  localparam [GX_CSR_SETTLE_W-1:0] GX_CSR_SETTLE = {GX_CSR_SETTLE_W{1'b1}};
-
   input wire clk;
   input wire rst_n;
 
@@ -196,7 +192,7 @@ module gx_csr (
   input wire gx_res_idle;
   input wire gx_stk_ready;
   input wire gx_res_ready;
-  input wire gx_ing_in_doc;
+  input wire gx_ing_idle;
   input wire [2:0] gx_ing_bytes;
 
   // Counter events
@@ -224,9 +220,7 @@ module gx_csr (
   reg gx_csr_drain_q;
   reg gx_csr_accepting_q;
   reg gx_csr_drained_q;
-  reg gx_csr_fresh_q;
   reg gx_csr_rd_wait_q;
-  reg [GX_CSR_SETTLE_W-1:0] gx_csr_settle_q;
   reg [GX_STATE_W-1:0] gx_csr_start_state_q;
   reg [GX_STATE_W:0] gx_csr_accept_count_q;
   reg [GX_OFF_W-1:0] gx_csr_doc_limit_q;
@@ -447,34 +441,21 @@ module gx_csr (
 
   // Decide DRAINED
   //
-  // Wait for 16 quiet cycles in a row before setting it, because a beat taken
-  // in the last accepting cycle can sit in the input unit for a few cycles
-  // before an idle flag drops. Clear it only when the input opens, because a
-  // unit may leave idle while it serves a table access.
+  // Set it the cycle after the input is closed and every idle flag is high, READY rising
+  // included. Clear it only when the input opens, because a unit may leave idle while it
+  // serves a table access.
   wire gx_csr_entry_busy = ~gx_csr_ready_q | gx_csr_accepting_d | gx_csr_accepting_q |
-      gx_ing_in_doc | (gx_ing_bytes != 3'd0);
-  wire gx_csr_units_idle = gx_lex_idle & gx_sym_idle & gx_prd_idle & gx_nfa_idle &
-      gx_stk_idle & gx_res_idle;
-  wire gx_csr_quiet = ~gx_csr_entry_busy & gx_csr_units_idle;
-
-  // Set DRAINED together with READY after a reset, since nothing has entered yet
+      ~gx_ing_idle;
+  wire gx_csr_units_idle = gx_ing_idle & gx_lex_idle & gx_sym_idle & gx_prd_idle &
+      gx_nfa_idle & gx_stk_idle & gx_res_idle;
   wire gx_csr_ready_rise = ~gx_csr_ready_q & gx_stk_ready & gx_res_ready;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) gx_csr_fresh_q <= 1'b1;
-    else if (gx_csr_accepting_d || gx_ing_in_doc) gx_csr_fresh_q <= 1'b0;
-  end
+  wire gx_csr_quiet = (gx_csr_ready_q | gx_csr_ready_rise) & ~gx_csr_accepting_d &
+      ~gx_csr_accepting_q & gx_csr_units_idle;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gx_csr_settle_q  <= {GX_CSR_SETTLE_W{1'b0}};
-      gx_csr_drained_q <= 1'b0;
-    end else begin
-      if (!gx_csr_quiet) gx_csr_settle_q <= {GX_CSR_SETTLE_W{1'b0}};
-      else if (gx_csr_settle_q != GX_CSR_SETTLE) gx_csr_settle_q <= gx_csr_settle_q + 1'b1;
-      if (gx_csr_ready_rise && gx_csr_fresh_q) gx_csr_drained_q <= 1'b1;
-      else if (gx_csr_entry_busy) gx_csr_drained_q <= 1'b0;
-      else if (gx_csr_quiet && gx_csr_settle_q == GX_CSR_SETTLE) gx_csr_drained_q <= 1'b1;
-    end
+    if (!rst_n) gx_csr_drained_q <= 1'b0;
+    else if (gx_csr_drained_q) gx_csr_drained_q <= ~gx_csr_entry_busy;
+    else gx_csr_drained_q <= gx_csr_quiet;
   end
 
   // Decode counter events

@@ -20,7 +20,7 @@ module gx_ing (
     gx_ing_grp_mark_status,
     gx_ing_grp_mark_code,
     gx_ing_bytes,
-    gx_ing_in_doc
+    gx_ing_idle
 );
 
   // The shared file holds the sizes of every unit, most of them unused here
@@ -48,13 +48,19 @@ module gx_ing (
   output reg [1:0] gx_ing_grp_mark_status;
   output reg [3:0] gx_ing_grp_mark_code;
   output reg [2:0] gx_ing_bytes;
-  output reg gx_ing_in_doc;
+  output reg gx_ing_idle;
 
   localparam BEAT_BYTES = 4;
   localparam QUEUE_BYTES = 16;
-  localparam QUEUE_PTR_W = 4;
-  localparam QUEUE_CNT_W = 5;
+  localparam QUEUE_SLOT_W = 4;
+  localparam QUEUE_PTR_W = 5;
   localparam [GX_OFF_W-1:0] GROUP_STEP = GX_W;
+
+  // Document ends held at once, each with its queue position and length
+  localparam ENDS = 4;
+  localparam ENDS_SLOT_W = 2;
+  localparam ENDS_CNT_W = 3;
+  localparam [ENDS_CNT_W-1:0] ENDS_READY_MAX = ENDS - 1;
 
   // Verdict stored with each queued byte
   localparam [1:0] VERDICT_OK = 2'd0;
@@ -63,33 +69,40 @@ module gx_ing (
   localparam [1:0] VERDICT_DOCLEN = 2'd3;
   localparam [GX_OFF_W-1:0] GX_LEN_SAT = {GX_OFF_W{1'b1}};
 
-  // Hold the small build's queue fill low. Its lexer takes one byte a cycle, so bytes
-  // queued past what covers the ready loop only delay the document end. The beat in
-  // flight counts with its kept bytes, so beats with tkeep holes still keep up.
-  localparam [QUEUE_CNT_W-1:0] QUEUE_READY_MAX = (GX_W > 1) ? 5'd12 : 5'd2;
+  // Size the fill limit to the ready loop plus the source pause to absorb, in lexer cycles.
+  // A byte queued past that only delays the document end, which the small build's lexer
+  // pays at one cycle a byte. The limit plus one beat must fit the queue.
+  localparam READY_LOOP = 2;
+  localparam PAUSE_CYCLES = (GX_W > 1) ? 1 : 3;
+  localparam [QUEUE_PTR_W-1:0] QUEUE_READY_MAX = GX_W * (READY_LOOP + PAUSE_CYCLES);
 
   // Register the beat
-  reg                      gx_ing_beat_valid_s1;
-  reg  [ 8*BEAT_BYTES-1:0] gx_ing_beat_data_s1;
-  reg  [              2:0] gx_ing_beat_count_s1;
-  reg                      gx_ing_beat_last_s1;
+  reg                       gx_ing_beat_valid_s1;
+  reg  [  8*BEAT_BYTES-1:0] gx_ing_beat_data_s1;
+  reg  [               2:0] gx_ing_beat_count_s1;
+  reg                       gx_ing_beat_last_s1;
 
-  // Hold the byte queue and the document state
-  reg  [8*QUEUE_BYTES-1:0] gx_ing_queue_q;
-  reg  [2*QUEUE_BYTES-1:0] gx_ing_verdict_q;
-  reg  [  QUEUE_PTR_W-1:0] gx_ing_wr_ptr_q;
-  reg  [  QUEUE_PTR_W-1:0] gx_ing_rd_ptr_q;
-  reg  [  QUEUE_CNT_W-1:0] gx_ing_cnt_q;
-  reg                      gx_ing_end_q;
-  reg                      gx_ing_drop_q;
-  reg  [     GX_OFF_W-1:0] gx_ing_off_q;
-  reg  [     GX_OFF_W-1:0] gx_ing_len_q;
-  reg                      gx_ing_first_q;
-  reg  [     GX_OFF_W-1:0] gx_ing_room_q;
-  reg  [             23:0] gx_ing_hist_q;
-  reg                      gx_ing_tready_q;
-  reg                      gx_ing_open_q;
-  reg                      gx_ing_blocked_q;
+  // Hold the byte queue, its pointers and the push-side document state
+  reg  [ 8*QUEUE_BYTES-1:0] gx_ing_queue_q;
+  reg  [ 2*QUEUE_BYTES-1:0] gx_ing_verdict_q;
+  reg  [   QUEUE_PTR_W-1:0] gx_ing_wr_ptr_q;
+  reg  [   QUEUE_PTR_W-1:0] gx_ing_rd_ptr_q;
+  reg  [               2:0] gx_ing_take_q;
+  reg                       gx_ing_drop_q;
+  reg  [      GX_OFF_W-1:0] gx_ing_off_q;
+  reg  [      GX_OFF_W-1:0] gx_ing_len_q;
+  reg                       gx_ing_first_q;
+  reg  [      GX_OFF_W-1:0] gx_ing_room_q;
+  reg  [              23:0] gx_ing_hist_q;
+  reg                       gx_ing_tready_q;
+  reg                       gx_ing_open_q;
+
+  // Hold the document ends
+  reg  [ENDS*QUEUE_PTR_W-1:0] gx_ing_ends_pos_q;
+  reg  [   ENDS*GX_OFF_W-1:0] gx_ing_ends_len_q;
+  reg  [     ENDS_SLOT_W-1:0] gx_ing_ends_wr_q;
+  reg  [     ENDS_SLOT_W-1:0] gx_ing_ends_rd_q;
+  reg  [      ENDS_CNT_W-1:0] gx_ing_ends_cnt_q;
 
   wire                     gx_ing_accept;
   wire [              2:0] gx_ing_keep_count;
@@ -133,25 +146,30 @@ module gx_ing (
     if (gx_ing_accept) gx_ing_beat_data_s1 <= gx_ing_packed;
   end
 
+  // Read the head document end
+  wire gx_ing_head_known = gx_ing_ends_cnt_q != {ENDS_CNT_W{1'b0}};
+  wire [QUEUE_PTR_W-1:0] gx_ing_head_pos = gx_ing_ends_pos_q[QUEUE_PTR_W*gx_ing_ends_rd_q+:QUEUE_PTR_W];
+  wire [GX_OFF_W-1:0] gx_ing_head_len = gx_ing_ends_len_q[GX_OFF_W*gx_ing_ends_rd_q+:GX_OFF_W];
+
   // Read the queue head
-  reg     [     8*GX_W-1:0] gx_ing_head;
-  reg     [     2*GX_W-1:0] gx_ing_head_verdict;
-  reg     [QUEUE_PTR_W-1:0] gx_ing_read_slot;
-  integer                   head_index;
+  reg     [      8*GX_W-1:0] gx_ing_head;
+  reg     [      2*GX_W-1:0] gx_ing_head_verdict;
+  reg     [QUEUE_SLOT_W-1:0] gx_ing_read_slot;
+  integer                    head_index;
   always @(*) begin
     for (head_index = 0; head_index < GX_W; head_index = head_index + 1) begin
-      gx_ing_read_slot = gx_ing_rd_ptr_q + head_index[QUEUE_PTR_W-1:0];
+      gx_ing_read_slot = gx_ing_rd_ptr_q[QUEUE_SLOT_W-1:0] + head_index[QUEUE_SLOT_W-1:0];
       gx_ing_head[8*head_index+:8] = gx_ing_queue_q[8*gx_ing_read_slot+:8];
       gx_ing_head_verdict[2*head_index+:2] = gx_ing_verdict_q[2*gx_ing_read_slot+:2];
     end
   end
 
-  // Size the next group
+  // Size the next group from the head document's bytes
   reg        gx_ing_full_group;
   reg        gx_ing_last_group;
   wire [2:0] gx_ing_take;
 
-  assign gx_ing_take = gx_ing_full_group ? GX_W[2:0] : gx_ing_cnt_q[2:0];
+  assign gx_ing_take = gx_ing_take_q;
 
   // Collect the verdicts of the group's bytes
   reg [GX_W-1:0] gx_ing_bad;
@@ -195,7 +213,7 @@ module gx_ing (
 
   assign gx_ing_load = !gx_ing_grp_valid | gx_lex_grp_ready;
   assign gx_ing_ready_bytes = !gx_ing_drop_q & (gx_ing_full_group | gx_ing_last_group);
-  assign gx_ing_send_end = gx_ing_drop_q & gx_ing_end_q;
+  assign gx_ing_send_end = gx_ing_drop_q & gx_ing_head_known;
   assign gx_ing_pop = gx_ing_load & (gx_ing_ready_bytes | gx_ing_send_end);
   assign gx_ing_mark = gx_ing_ready_bytes & (|gx_ing_bad);
   assign gx_ing_count = gx_ing_send_end ? 3'd0 :
@@ -222,7 +240,7 @@ module gx_ing (
   always @(posedge clk) begin
     if (gx_ing_pop) begin
       gx_ing_grp_data <= gx_ing_head;
-      gx_ing_grp_off <= gx_ing_send_end ? gx_ing_len_q : gx_ing_off_q;
+      gx_ing_grp_off <= gx_ing_send_end ? gx_ing_head_len : gx_ing_off_q;
       gx_ing_grp_mark_idx <= gx_ing_bad_idx;
       case (gx_ing_bad_verdict)
         VERDICT_DOCLEN: begin
@@ -296,53 +314,93 @@ module gx_ing (
     end
   end
 
-  // Advance the push-side history and room with every beat, restarting after the last one
+  // Count every byte of the document, discarded ones included, for the end offset
+  wire [GX_OFF_W-1:0] gx_ing_len_next = (gx_ing_len_q < GX_LEN_SAT - BEAT_BYTES) ?
+      gx_ing_len_q + {{GX_OFF_W - 3{1'b0}}, gx_ing_beat_count_s1} : GX_LEN_SAT;
+
+  // Advance the push-side history, room and length with every beat, restarting after the
+  // last one, so that nothing of one document reaches the checks of the next
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gx_ing_first_q <= 1'b1;
       gx_ing_room_q  <= {GX_OFF_W{1'b0}};
       gx_ing_hist_q  <= 24'd0;
+      gx_ing_len_q   <= {GX_OFF_W{1'b0}};
     end else if (gx_ing_beat_valid_s1) begin
       gx_ing_first_q <= gx_ing_beat_last_s1;
       gx_ing_room_q  <= gx_ing_room - {{GX_OFF_W - 3{1'b0}}, gx_ing_beat_count_s1};
       gx_ing_hist_q  <= gx_ing_beat_last_s1 ? 24'd0 : gx_ing_hist_next;
+      gx_ing_len_q   <= gx_ing_beat_last_s1 ? {GX_OFF_W{1'b0}} : gx_ing_len_next;
     end
   end
 
-  // Update the queue. It is flushed in the cycles after a mark, while the document is
-  // dropped, so the encoding checks stay out of the pointer, count and ready paths.
+  // Drop the rest of a marked document. While its end is not yet known, every queued byte
+  // and every arriving beat belong to it, so the queue is flushed and pushes are skipped.
+  // Once its end is known, the read pointer jumps there and the next document stays.
   wire gx_ing_mark_now = gx_ing_pop & gx_ing_mark;
-  wire gx_ing_push = gx_ing_beat_valid_s1 & !gx_ing_drop_q;
+  wire gx_ing_skip = gx_ing_drop_q & !gx_ing_head_known;
+  wire gx_ing_push = gx_ing_beat_valid_s1 & !gx_ing_skip;
   wire gx_ing_pop_bytes = gx_ing_pop & !gx_ing_drop_q;
-  wire [2:0] gx_ing_pop_count = gx_ing_pop_bytes ? gx_ing_take : 3'd0;
-  wire [2:0] gx_ing_push_count = gx_ing_push ? gx_ing_beat_count_s1 : 3'd0;
-  wire [QUEUE_CNT_W-1:0] gx_ing_cnt_next = gx_ing_drop_q ? {QUEUE_CNT_W{1'b0}} :
-                                           gx_ing_cnt_q + {2'b00, gx_ing_push_count} -
-                                           {2'b00, gx_ing_pop_count};
+  wire [QUEUE_PTR_W-1:0] gx_ing_wr_ptr_next = gx_ing_push ?
+      gx_ing_wr_ptr_q + {2'b00, gx_ing_beat_count_s1} : gx_ing_wr_ptr_q;
+  reg [QUEUE_PTR_W-1:0] gx_ing_rd_ptr_next;
+  always @(*) begin
+    if (gx_ing_drop_q) begin
+      gx_ing_rd_ptr_next = gx_ing_head_known ? gx_ing_head_pos : gx_ing_wr_ptr_q;
+    end else if (gx_ing_pop_bytes) begin
+      gx_ing_rd_ptr_next = gx_ing_rd_ptr_q + {2'b00, gx_ing_take};
+    end else begin
+      gx_ing_rd_ptr_next = gx_ing_rd_ptr_q;
+    end
+  end
+  wire [QUEUE_PTR_W-1:0] gx_ing_cnt_next = gx_ing_wr_ptr_next - gx_ing_rd_ptr_next;
 
-  // Note the document's last beat in the queue, and flag the queue state for the next pop
-  wire gx_ing_end_next = !gx_ing_doc_done &
-                         (gx_ing_end_q | (gx_ing_beat_valid_s1 & gx_ing_beat_last_s1));
+  // Note each document end with its queue position, and find the head end for the next pop
+  wire gx_ing_end_push = gx_ing_beat_valid_s1 & gx_ing_beat_last_s1;
+  wire gx_ing_end_pop = gx_ing_doc_done;
+  wire [ENDS_CNT_W-1:0] gx_ing_ends_cnt_next = gx_ing_ends_cnt_q +
+      {{ENDS_CNT_W - 1{1'b0}}, gx_ing_end_push} - {{ENDS_CNT_W - 1{1'b0}}, gx_ing_end_pop};
+  wire [ENDS_SLOT_W-1:0] gx_ing_ends_rd_next = gx_ing_ends_rd_q +
+      {{ENDS_SLOT_W - 1{1'b0}}, gx_ing_end_pop};
+  wire gx_ing_older_end = gx_ing_ends_cnt_q > {{ENDS_CNT_W - 1{1'b0}}, gx_ing_end_pop};
+  wire [QUEUE_PTR_W-1:0] gx_ing_head_pos_next = gx_ing_older_end ?
+      gx_ing_ends_pos_q[QUEUE_PTR_W*gx_ing_ends_rd_next+:QUEUE_PTR_W] : gx_ing_wr_ptr_next;
+  wire gx_ing_head_known_next = gx_ing_ends_cnt_next != {ENDS_CNT_W{1'b0}};
+  wire [QUEUE_PTR_W-1:0] gx_ing_avail_next = gx_ing_head_known_next ?
+      gx_ing_head_pos_next - gx_ing_rd_ptr_next : gx_ing_cnt_next;
 
-  // Reopen the input one cycle after the end group has gone
-  reg gx_ing_doc_done_q;
-  wire gx_ing_blocked_next = (gx_ing_accept & s_axis_tlast) |
-                             (gx_ing_blocked_q & !gx_ing_doc_done_q);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_ing_ends_pos_q <= {ENDS * QUEUE_PTR_W{1'b0}};
+      gx_ing_ends_len_q <= {ENDS * GX_OFF_W{1'b0}};
+    end else if (gx_ing_end_push) begin
+      gx_ing_ends_pos_q[QUEUE_PTR_W*gx_ing_ends_wr_q+:QUEUE_PTR_W] <= gx_ing_wr_ptr_next;
+      gx_ing_ends_len_q[GX_OFF_W*gx_ing_ends_wr_q+:GX_OFF_W] <= gx_ing_len_next;
+    end
+  end
 
-  // Restart the numbering after any last group, since a marked one is dropped anyway
-  wire gx_ing_doc_reset = gx_ing_pop & (gx_ing_send_end | gx_ing_last_group);
-  wire [QUEUE_CNT_W-1:0] gx_ing_inflight = gx_ing_accept ? {2'b00, gx_ing_keep_count} :
-                                           {QUEUE_CNT_W{1'b0}};
+  // Admit beats while the queue and the end list have room for one more beat in flight
+  wire [QUEUE_PTR_W-1:0] gx_ing_inflight = gx_ing_accept ? {2'b00, gx_ing_keep_count} :
+                                           {QUEUE_PTR_W{1'b0}};
+  wire [ENDS_CNT_W-1:0] gx_ing_ends_inflight = {{ENDS_CNT_W - 1{1'b0}}, gx_ing_accept & s_axis_tlast};
+  wire gx_ing_tready_next = (gx_ing_cnt_next + gx_ing_inflight <= QUEUE_READY_MAX) &&
+                            (gx_ing_ends_cnt_next + gx_ing_ends_inflight <= ENDS_READY_MAX);
+  wire gx_ing_drop_next = !gx_ing_doc_done & (gx_ing_drop_q | gx_ing_mark_now);
+
+  // Report idle only when no byte, mark, beat, end or group is held and no document is open
+  wire gx_ing_idle_next = !gx_ing_accept && gx_ing_cnt_next == {QUEUE_PTR_W{1'b0}} &&
+                          gx_ing_ends_cnt_next == {ENDS_CNT_W{1'b0}} && !gx_ing_drop_next &&
+                          !gx_ing_grp_valid_next && !gx_ing_open_next;
 
   reg [8*QUEUE_BYTES-1:0] gx_ing_queue_next;
   reg [2*QUEUE_BYTES-1:0] gx_ing_verdict_next;
-  reg [QUEUE_PTR_W-1:0] gx_ing_write_slot;
+  reg [QUEUE_SLOT_W-1:0] gx_ing_write_slot;
   integer write_index;
   always @(*) begin
     gx_ing_queue_next   = gx_ing_queue_q;
     gx_ing_verdict_next = gx_ing_verdict_q;
     for (write_index = 0; write_index < BEAT_BYTES; write_index = write_index + 1) begin
-      gx_ing_write_slot = gx_ing_wr_ptr_q + write_index[QUEUE_PTR_W-1:0];
+      gx_ing_write_slot = gx_ing_wr_ptr_q[QUEUE_SLOT_W-1:0] + write_index[QUEUE_SLOT_W-1:0];
       if (gx_ing_push && write_index < gx_ing_beat_count_s1) begin
         gx_ing_queue_next[8*gx_ing_write_slot+:8]   = gx_ing_beat_data_s1[8*write_index+:8];
         gx_ing_verdict_next[2*gx_ing_write_slot+:2] = gx_ing_verdict[2*write_index+:2];
@@ -359,63 +417,41 @@ module gx_ing (
     if (!rst_n) begin
       gx_ing_wr_ptr_q   <= {QUEUE_PTR_W{1'b0}};
       gx_ing_rd_ptr_q   <= {QUEUE_PTR_W{1'b0}};
-      gx_ing_cnt_q      <= {QUEUE_CNT_W{1'b0}};
-      gx_ing_end_q      <= 1'b0;
+      gx_ing_take_q     <= 3'd0;
       gx_ing_full_group <= 1'b0;
       gx_ing_last_group <= 1'b0;
+      gx_ing_ends_wr_q  <= {ENDS_SLOT_W{1'b0}};
+      gx_ing_ends_rd_q  <= {ENDS_SLOT_W{1'b0}};
+      gx_ing_ends_cnt_q <= {ENDS_CNT_W{1'b0}};
       gx_ing_drop_q     <= 1'b0;
       gx_ing_off_q      <= {GX_OFF_W{1'b0}};
-      gx_ing_len_q      <= {GX_OFF_W{1'b0}};
       gx_ing_tready_q   <= 1'b0;
       gx_ing_open_q     <= 1'b0;
-      gx_ing_blocked_q  <= 1'b0;
-      gx_ing_doc_done_q <= 1'b0;
-      gx_ing_in_doc     <= 1'b0;
+      gx_ing_idle       <= 1'b1;
     end else begin
-      // Move the pointers
-      if (gx_ing_drop_q) begin
-        gx_ing_wr_ptr_q <= gx_ing_rd_ptr_q;
-      end else if (gx_ing_push) begin
-        gx_ing_wr_ptr_q <= gx_ing_wr_ptr_q + {1'b0, gx_ing_beat_count_s1};
-      end
-      if (gx_ing_pop_bytes) gx_ing_rd_ptr_q <= gx_ing_rd_ptr_q + {1'b0, gx_ing_take};
-      gx_ing_cnt_q <= gx_ing_cnt_next;
-      gx_ing_full_group <= gx_ing_cnt_next >= GX_W;
-      gx_ing_last_group <= gx_ing_end_next & (gx_ing_cnt_next <= GX_W);
+      // Move the pointers and register the head document's state for the next pop
+      gx_ing_wr_ptr_q   <= gx_ing_wr_ptr_next;
+      gx_ing_rd_ptr_q   <= gx_ing_rd_ptr_next;
+      gx_ing_full_group <= gx_ing_avail_next >= GX_W;
+      gx_ing_take_q     <= (gx_ing_avail_next >= GX_W) ? GX_W[2:0] : gx_ing_avail_next[2:0];
+      gx_ing_last_group <= gx_ing_head_known_next & (gx_ing_avail_next <= GX_W);
 
-      // Track the document end and the discard after a mark
-      gx_ing_end_q <= gx_ing_end_next;
-      if (gx_ing_doc_done) begin
-        gx_ing_drop_q <= 1'b0;
-      end else if (gx_ing_mark_now) begin
-        gx_ing_drop_q <= 1'b1;
-      end
+      // Move the end list
+      if (gx_ing_end_push) gx_ing_ends_wr_q <= gx_ing_ends_wr_q + 1'b1;
+      gx_ing_ends_rd_q  <= gx_ing_ends_rd_next;
+      gx_ing_ends_cnt_q <= gx_ing_ends_cnt_next;
+      gx_ing_drop_q     <= gx_ing_drop_next;
 
       // Number the groups. Only a document's last group is short, and it restarts the count.
-      if (gx_ing_doc_reset) begin
+      if (gx_ing_pop && (gx_ing_send_end || gx_ing_last_group)) begin
         gx_ing_off_q <= {GX_OFF_W{1'b0}};
       end else if (gx_ing_pop) begin
         gx_ing_off_q <= gx_ing_off_q + GROUP_STEP;
       end
 
-      // Count every byte of the document, discarded ones included, for the end offset. The
-      // next document's first beat reaches the count two cycles after the end group at the
-      // earliest, so the registered end clears it in time.
-      if (gx_ing_doc_done_q) begin
-        gx_ing_len_q <= {GX_OFF_W{1'b0}};
-      end else if (gx_ing_beat_valid_s1 && gx_ing_len_q < GX_LEN_SAT - BEAT_BYTES) begin
-        gx_ing_len_q <= gx_ing_len_q + {{GX_OFF_W - 3{1'b0}}, gx_ing_beat_count_s1};
-      end else if (gx_ing_beat_valid_s1) begin
-        gx_ing_len_q <= GX_LEN_SAT;
-      end
-
-      // Admit beats while the queue has room and no document end is pending
-      gx_ing_doc_done_q <= gx_ing_doc_done;
-      gx_ing_blocked_q <= gx_ing_blocked_next;
-      gx_ing_tready_q <= !gx_ing_blocked_next &
-                         (gx_ing_cnt_next + gx_ing_inflight <= QUEUE_READY_MAX);
-      gx_ing_open_q <= gx_ing_open_next;
-      gx_ing_in_doc <= gx_ing_open_next | gx_ing_blocked_next | gx_ing_grp_valid_next;
+      gx_ing_tready_q <= gx_ing_tready_next;
+      gx_ing_open_q   <= gx_ing_open_next;
+      gx_ing_idle     <= gx_ing_idle_next;
     end
   end
 

@@ -84,7 +84,7 @@ module gx_xpf (
   wire [1:0] gx_ing_grp_mark_status;
   wire [3:0] gx_ing_grp_mark_code;
   wire [2:0] gx_ing_bytes;
-  wire gx_ing_in_doc;
+  wire gx_ing_idle;
 
   // Tokens from the lexer
   wire gx_lex_tok_valid;
@@ -224,7 +224,7 @@ module gx_xpf (
       .gx_ing_grp_mark_status(gx_ing_grp_mark_status),
       .gx_ing_grp_mark_code(gx_ing_grp_mark_code),
       .gx_ing_bytes(gx_ing_bytes),
-      .gx_ing_in_doc(gx_ing_in_doc)
+      .gx_ing_idle(gx_ing_idle)
   );
 
   gx_lex u_gx_lex (
@@ -482,7 +482,7 @@ module gx_xpf (
       .gx_res_idle(gx_res_idle),
       .gx_stk_ready(gx_stk_ready),
       .gx_res_ready(gx_res_ready),
-      .gx_ing_in_doc(gx_ing_in_doc),
+      .gx_ing_idle(gx_ing_idle),
       .gx_ing_bytes(gx_ing_bytes),
       .gx_res_done(gx_res_done),
       .gx_res_done_status(gx_res_done_status),

@@ -30,7 +30,7 @@ module gx_csr_chk #(
     input wire               gx_csr_units_idle,
     input wire               gx_stk_ready,
     input wire               gx_res_ready,
-    input wire               gx_ing_in_doc,
+    input wire               gx_ing_idle,
     input wire [        2:0] gx_ing_bytes,
     input wire [   CNTS-1:0] gx_csr_cnt_clear_s1,
     input wire [CNTS*32-1:0] gx_csr_cnt_q
@@ -46,7 +46,7 @@ module gx_csr_chk #(
   wire quiet_slave = !s_axil_awready && !s_axil_wready && !s_axil_arready &&
       !s_axil_bvalid && !s_axil_rvalid;
   wire accept_allowed = gx_csr_ready_q && gx_csr_enable_q && !gx_csr_drain_q;
-  wire input_open = gx_csr_accepting_q || gx_ing_in_doc || gx_ing_bytes != 3'd0;
+  wire input_open = gx_csr_accepting_q || !gx_ing_idle || gx_ing_bytes != 3'd0;
   wire sweep_done = gx_stk_ready && gx_res_ready;
   wire limit_in_range = gx_csr_doc_limit_q != 25'd0 && gx_csr_doc_limit_q <= 25'd16777216;
   wire answered_okay = !gx_csr_tbl_req && s_axil_bvalid && s_axil_bresp == 2'd0;
@@ -107,8 +107,17 @@ module gx_csr_chk #(
   else $error("gx_csr_chk: DRAINED while input is open");
 
   csr_drained_rise_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(drained) |-> $past(units_idle))
-  else $error("gx_csr_chk: DRAINED set while a unit was busy");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $rose(drained) |-> $past(units_idle && !gx_csr_accepting_q && !accept_allowed))
+  else $error("gx_csr_chk: DRAINED set while a unit was busy or the input open");
+
+  // Exact drain: DRAINED follows the first cycle in which the input is closed and every
+  // idle flag is high, and it holds until the input opens
+  csr_drained_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gx_csr_ready_q && units_idle && !gx_csr_accepting_q && !accept_allowed |=>
+                   drained)
+  else $error("gx_csr_chk: DRAINED not set the cycle after every unit was idle");
 
   csr_doc_limit_range :
   assert property (@(posedge clk) disable iff (!rst_n) limit_in_range)
@@ -184,7 +193,7 @@ bind gx_csr gx_csr_chk u_gx_csr_chk (
     .gx_csr_units_idle  (gx_csr_units_idle),
     .gx_stk_ready       (gx_stk_ready),
     .gx_res_ready       (gx_res_ready),
-    .gx_ing_in_doc      (gx_ing_in_doc),
+    .gx_ing_idle        (gx_ing_idle),
     .gx_ing_bytes       (gx_ing_bytes),
     .gx_csr_cnt_clear_s1(gx_csr_cnt_clear_s1),
     .gx_csr_cnt_q       (gx_csr_cnt_q)

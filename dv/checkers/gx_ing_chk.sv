@@ -17,14 +17,23 @@ module gx_ing_chk #(
     input logic [    1:0] gx_ing_grp_mark_idx,
     input logic [    1:0] gx_ing_grp_mark_status,
     input logic [    3:0] gx_ing_grp_mark_code,
-    input logic [    4:0] gx_ing_cnt_q,
+    input logic [    4:0] gx_ing_wr_ptr_q,
+    input logic [    4:0] gx_ing_rd_ptr_q,
+    input logic [    2:0] gx_ing_ends_cnt_q,
     input logic           gx_ing_push,
     input logic           gx_ing_pop,
+    input logic           gx_ing_beat_valid_s1,
     input logic [    2:0] gx_ing_beat_count_s1,
     input logic [    2:0] gx_ing_take,
     input logic           gx_ing_drop_q,
-    input logic           gx_ing_open_q
+    input logic           gx_ing_open_q,
+    input logic           gx_ing_idle
 );
+
+  localparam int QUEUE_BYTES = 16;
+  localparam int ENDS = 4;
+
+  wire [4:0] gx_ing_cnt_q = gx_ing_wr_ptr_q - gx_ing_rd_ptr_q;
 
   // Skip the power-up edge, which samples state that no reset edge has cleared yet
   reg started;
@@ -87,14 +96,32 @@ module gx_ing_chk #(
   queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
                    gx_ing_push |-> 6'(gx_ing_cnt_q) + 6'(gx_ing_beat_count_s1) <=
-                   6'd16 + 6'(gx_ing_take));
+                   6'(QUEUE_BYTES) + 6'(gx_ing_take));
 
   queue_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) gx_ing_cnt_q <= 16);
+  assert property (@(posedge clk) disable iff (!rst_n) gx_ing_cnt_q <= QUEUE_BYTES);
+
+  queue_take_within_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 5'(gx_ing_take) <= gx_ing_cnt_q);
 
   queue_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
                    gx_ing_pop && !gx_ing_drop_q |-> 5'(gx_ing_take) <= gx_ing_cnt_q);
+
+  // Document ends
+  ends_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(gx_ing_ends_cnt_q) <= ENDS);
+
+  ends_full_closes_input :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   32'(gx_ing_ends_cnt_q) == ENDS |-> !s_axis_tready);
+
+  // The idle flag is exact: high only when nothing is held, and low whenever anything is
+  idle_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gx_ing_idle == (!gx_ing_beat_valid_s1 && gx_ing_cnt_q == 0 &&
+                                   gx_ing_ends_cnt_q == 0 && !gx_ing_drop_q &&
+                                   !gx_ing_grp_valid && !gx_ing_open_q));
 
 endmodule
 
@@ -116,11 +143,15 @@ bind gx_ing gx_ing_chk #(
     .gx_ing_grp_mark_idx   (gx_ing_grp_mark_idx),
     .gx_ing_grp_mark_status(gx_ing_grp_mark_status),
     .gx_ing_grp_mark_code  (gx_ing_grp_mark_code),
-    .gx_ing_cnt_q          (gx_ing_cnt_q),
+    .gx_ing_wr_ptr_q       (gx_ing_wr_ptr_q),
+    .gx_ing_rd_ptr_q       (gx_ing_rd_ptr_q),
+    .gx_ing_ends_cnt_q     (gx_ing_ends_cnt_q),
     .gx_ing_push           (gx_ing_push),
     .gx_ing_pop            (gx_ing_pop),
+    .gx_ing_beat_valid_s1  (gx_ing_beat_valid_s1),
     .gx_ing_beat_count_s1  (gx_ing_beat_count_s1),
     .gx_ing_take           (gx_ing_take),
     .gx_ing_drop_q         (gx_ing_drop_q),
-    .gx_ing_open_q         (gx_ing_open_q)
+    .gx_ing_open_q         (gx_ing_open_q),
+    .gx_ing_idle           (gx_ing_idle)
 );

@@ -23,8 +23,16 @@ module gx_csr_props (
     input logic        gx_res_tbl_ack,
     input logic        gx_stk_ready,
     input logic        gx_res_ready,
-    input logic        gx_ing_in_doc,
+    input logic        gx_ing_idle,
+    input logic        gx_lex_idle,
+    input logic        gx_sym_idle,
+    input logic        gx_prd_idle,
+    input logic        gx_nfa_idle,
+    input logic        gx_stk_idle,
+    input logic        gx_res_idle,
     input logic [ 2:0] gx_ing_bytes,
+    input logic        gx_csr_ready_q,
+    input logic        gx_csr_accepting_d,
     input logic        gx_csr_drained_q
 );
 
@@ -75,12 +83,14 @@ module gx_csr_props (
   sweep_stays_done :
   assume property (@(posedge clk) !sweep_done || (gx_stk_ready && gx_res_ready));
 
-  // Assume that a document enters only while the input is open
+  // Assume that a document enters only while the input is open. The input unit leaves idle
+  // only the cycle after a beat is taken, and it takes one only while accepting or while a
+  // document is partly accepted, which keeps it busy.
   logic input_open = 1'b0;
-  always @(posedge clk) input_open <= rst_n && (gx_csr_accepting || gx_ing_in_doc);
+  always @(posedge clk) input_open <= rst_n && (gx_csr_accepting || !gx_ing_idle);
 
   document_needs_open_input :
-  assume property (@(posedge clk) (!gx_ing_in_doc && gx_ing_bytes == 3'd0) || input_open);
+  assume property (@(posedge clk) (gx_ing_idle && gx_ing_bytes == 3'd0) || input_open);
 
   // Count requests taken and responses given
   logic [1:0] aw_open = '0;
@@ -118,7 +128,32 @@ module gx_csr_props (
   assert property (@(posedge clk) !gx_csr_tbl_req || gx_csr_drained_q);
 
   table_request_input_closed :
-  assert property (@(posedge clk) !gx_csr_tbl_req || (!gx_csr_accepting && !gx_ing_in_doc));
+  assert property (@(posedge clk) !gx_csr_tbl_req || (!gx_csr_accepting && gx_ing_idle));
+
+  // Check that DRAINED is set only the cycle after every idle flag was high with the input
+  // closed, so never while a unit is busy or a document is partly accepted (the input unit
+  // is not idle then), that it stays only while the input is closed, and that it is set
+  // at once when those conditions hold
+  logic all_idle;
+  logic closed;
+  logic was_drained = 1'b0;
+  logic was_quiet = 1'b0;
+  assign all_idle = gx_ing_idle && gx_lex_idle && gx_sym_idle && gx_prd_idle && gx_nfa_idle &&
+                    gx_stk_idle && gx_res_idle;
+  assign closed = !gx_csr_accepting && !gx_csr_accepting_d;
+  always @(posedge clk) begin
+    was_drained <= rst_n && gx_csr_drained_q;
+    was_quiet   <= rst_n && all_idle && closed && (gx_csr_ready_q || (gx_stk_ready && gx_res_ready));
+  end
+
+  drained_rises_when_idle :
+  assert property (@(posedge clk) !rst_n || !gx_csr_drained_q || was_drained || was_quiet);
+
+  drained_input_closed :
+  assert property (@(posedge clk) !gx_csr_drained_q || (gx_ing_idle && !gx_csr_accepting));
+
+  drained_prompt :
+  assert property (@(posedge clk) !rst_n || !was_quiet || gx_csr_drained_q);
 
   table_request_owns_slave :
   assert property (@(posedge clk)
@@ -181,7 +216,15 @@ bind gx_csr gx_csr_props u_gx_csr_props (
     .gx_res_tbl_ack  (gx_res_tbl_ack),
     .gx_stk_ready    (gx_stk_ready),
     .gx_res_ready    (gx_res_ready),
-    .gx_ing_in_doc   (gx_ing_in_doc),
-    .gx_ing_bytes    (gx_ing_bytes),
-    .gx_csr_drained_q(gx_csr_drained_q)
+    .gx_ing_idle       (gx_ing_idle),
+    .gx_lex_idle       (gx_lex_idle),
+    .gx_sym_idle       (gx_sym_idle),
+    .gx_prd_idle       (gx_prd_idle),
+    .gx_nfa_idle       (gx_nfa_idle),
+    .gx_stk_idle       (gx_stk_idle),
+    .gx_res_idle       (gx_res_idle),
+    .gx_ing_bytes      (gx_ing_bytes),
+    .gx_csr_ready_q    (gx_csr_ready_q),
+    .gx_csr_accepting_d(gx_csr_accepting_d),
+    .gx_csr_drained_q  (gx_csr_drained_q)
 );

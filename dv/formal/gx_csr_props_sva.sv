@@ -14,7 +14,7 @@ module gx_csr_props_sva (
     input logic s_axil_rready,
     input logic gx_csr_accepting,
     input logic gx_csr_tbl_req,
-    input logic gx_ing_in_doc,
+    input logic gx_ing_idle,
     input logic gx_csr_drained_q
 );
 
@@ -84,7 +84,7 @@ module gx_csr_props_sva (
 
   table_request_input_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   gx_csr_tbl_req |-> !gx_csr_accepting && !gx_ing_in_doc);
+                   gx_csr_tbl_req |-> !gx_csr_accepting && gx_ing_idle);
 
   table_request_owns_slave :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -107,6 +107,6 @@ bind gx_csr gx_csr_props_sva u_gx_csr_props_sva (
     .s_axil_rready   (s_axil_rready),
     .gx_csr_accepting(gx_csr_accepting),
     .gx_csr_tbl_req  (gx_csr_tbl_req),
-    .gx_ing_in_doc   (gx_ing_in_doc),
+    .gx_ing_idle     (gx_ing_idle),
     .gx_csr_drained_q(gx_csr_drained_q)
 );

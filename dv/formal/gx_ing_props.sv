@@ -17,7 +17,14 @@ module gx_ing_props #(
     input logic [    2:0] gx_ing_grp_count,
     input logic [   24:0] gx_ing_grp_off,
     input logic           gx_ing_grp_end,
-    input logic           gx_ing_grp_mark
+    input logic           gx_ing_grp_mark,
+    input logic           gx_ing_idle,
+    input logic           gx_ing_beat_valid_s1,
+    input logic [    4:0] gx_ing_wr_ptr_q,
+    input logic [    4:0] gx_ing_rd_ptr_q,
+    input logic [    2:0] gx_ing_ends_cnt_q,
+    input logic           gx_ing_drop_q,
+    input logic           gx_ing_open_q
 );
 
   localparam logic [24:0] DOC_MAX = 25'd16777216;
@@ -212,6 +219,19 @@ module gx_ing_props #(
   end_witness_dropped :
   assert property (@(posedge clk) !(witness_group && marked) || 25'(witness_pos) <= mark_pos);
 
+  // Check that the idle flag is exact: high only with no beat, byte, end, mark or group held
+  // and no document partly accepted, and low whenever one is
+  logic holds_nothing;
+  assign holds_nothing = !gx_ing_beat_valid_s1 && gx_ing_wr_ptr_q == gx_ing_rd_ptr_q &&
+                         gx_ing_ends_cnt_q == 3'd0 && !gx_ing_drop_q && !gx_ing_grp_valid &&
+                         !gx_ing_open_q;
+
+  idle_exact :
+  assert property (@(posedge clk) !rst_n || gx_ing_idle == holds_nothing);
+
+  idle_document_open :
+  assert property (@(posedge clk) !rst_n || !gx_ing_open_q || !gx_ing_idle);
+
   // Reach a witness byte of a later beat, one of a later document, and an end group after a mark
   witness_second_beat :
   cover property (@(posedge clk) witness_group && witness_pos >= POS_W'(4));
@@ -221,6 +241,14 @@ module gx_ing_props #(
 
   end_after_mark :
   cover property (@(posedge clk) group_take && gx_ing_grp_end && marked);
+
+  // Reach a second document taken while the first one's end is still queued
+  next_document_queued :
+  cover property (@(posedge clk) rst_n && gx_ing_ends_cnt_q != 3'd0 && gx_ing_open_q);
+
+  // Reach the idle flag again after a document
+  idle_after_document :
+  cover property (@(posedge clk) rst_n && gx_ing_idle && in_doc != '0);
 
 endmodule
 
@@ -241,6 +269,13 @@ bind gx_ing gx_ing_props #(
     .gx_ing_grp_data (gx_ing_grp_data),
     .gx_ing_grp_count(gx_ing_grp_count),
     .gx_ing_grp_off  (gx_ing_grp_off),
-    .gx_ing_grp_end  (gx_ing_grp_end),
-    .gx_ing_grp_mark (gx_ing_grp_mark)
+    .gx_ing_grp_end      (gx_ing_grp_end),
+    .gx_ing_grp_mark     (gx_ing_grp_mark),
+    .gx_ing_idle         (gx_ing_idle),
+    .gx_ing_beat_valid_s1(gx_ing_beat_valid_s1),
+    .gx_ing_wr_ptr_q     (gx_ing_wr_ptr_q),
+    .gx_ing_rd_ptr_q     (gx_ing_rd_ptr_q),
+    .gx_ing_ends_cnt_q   (gx_ing_ends_cnt_q),
+    .gx_ing_drop_q       (gx_ing_drop_q),
+    .gx_ing_open_q       (gx_ing_open_q)
 );

@@ -15,7 +15,14 @@ module gx_ing_props_sva #(
     input logic [    2:0] gx_ing_grp_count,
     input logic [   24:0] gx_ing_grp_off,
     input logic           gx_ing_grp_end,
-    input logic           gx_ing_grp_mark
+    input logic           gx_ing_grp_mark,
+    input logic           gx_ing_idle,
+    input logic           gx_ing_beat_valid_s1,
+    input logic [    4:0] gx_ing_wr_ptr_q,
+    input logic [    4:0] gx_ing_rd_ptr_q,
+    input logic [    2:0] gx_ing_ends_cnt_q,
+    input logic           gx_ing_drop_q,
+    input logic           gx_ing_open_q
 );
 
   wire         beat_take = s_axis_tvalid && s_axis_tready;
@@ -139,6 +146,18 @@ module gx_ing_props_sva #(
   end_length :
   assert property (@(posedge clk) disable iff (!rst_n) !length_wrong);
 
+  // Check that the idle flag is exact: high only with no beat, byte, end, mark or group held
+  // and no document partly accepted, and low whenever one is
+  wire holds_nothing = !gx_ing_beat_valid_s1 && gx_ing_wr_ptr_q == gx_ing_rd_ptr_q &&
+                       gx_ing_ends_cnt_q == 3'd0 && !gx_ing_drop_q && !gx_ing_grp_valid &&
+                       !gx_ing_open_q;
+
+  idle_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) gx_ing_idle == holds_nothing);
+
+  idle_document_open :
+  assert property (@(posedge clk) disable iff (!rst_n) gx_ing_open_q |-> !gx_ing_idle);
+
 endmodule
 
 bind gx_ing gx_ing_props_sva #(
@@ -156,6 +175,13 @@ bind gx_ing gx_ing_props_sva #(
     .gx_ing_grp_data (gx_ing_grp_data),
     .gx_ing_grp_count(gx_ing_grp_count),
     .gx_ing_grp_off  (gx_ing_grp_off),
-    .gx_ing_grp_end  (gx_ing_grp_end),
-    .gx_ing_grp_mark (gx_ing_grp_mark)
+    .gx_ing_grp_end      (gx_ing_grp_end),
+    .gx_ing_grp_mark     (gx_ing_grp_mark),
+    .gx_ing_idle         (gx_ing_idle),
+    .gx_ing_beat_valid_s1(gx_ing_beat_valid_s1),
+    .gx_ing_wr_ptr_q     (gx_ing_wr_ptr_q),
+    .gx_ing_rd_ptr_q     (gx_ing_rd_ptr_q),
+    .gx_ing_ends_cnt_q   (gx_ing_ends_cnt_q),
+    .gx_ing_drop_q       (gx_ing_drop_q),
+    .gx_ing_open_q       (gx_ing_open_q)
 );

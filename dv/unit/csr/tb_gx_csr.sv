@@ -130,7 +130,7 @@ module tb_gx_csr;
   logic res_idle = 1'b1;
   logic stk_ready = 1'b0;
   logic res_ready = 1'b0;
-  logic ing_in_doc = 1'b0;
+  logic ing_idle = 1'b1;
   logic [2:0] ing_bytes = '0;
   logic res_done = 1'b0;
   logic [1:0] res_done_status = '0;
@@ -183,7 +183,7 @@ module tb_gx_csr;
       .gx_res_idle        (res_idle),
       .gx_stk_ready       (stk_ready),
       .gx_res_ready       (res_ready),
-      .gx_ing_in_doc      (ing_in_doc),
+      .gx_ing_idle        (ing_idle),
       .gx_ing_bytes       (ing_bytes),
       .gx_res_done        (res_done),
       .gx_res_done_status (res_done_status),
@@ -457,9 +457,12 @@ module tb_gx_csr;
     return value;
   endfunction
 
-  // Input unit stand-in: one-beat documents, then a pipeline that keeps
-  // the lexer busy for a while, and a busy flag the drain must respect
+  // Input unit stand-in: one-beat documents, an input unit that reports busy from the
+  // cycle after the beat until the lexer goes busy, a lexer that stays busy for a while,
+  // and a busy flag the drain must respect
   bit ing_offer = 1'b0;
+  bit ing_hold = 1'b0;
+  int ing_busy_until = -1;
   bit ing_last_only = 1'b0;
   bit ing_random = 1'b0;
   int ing_beats = 0;
@@ -484,11 +487,13 @@ module tb_gx_csr;
         model_add(A_CNT_BYTES, BYTES_PER_CYCLE);
         ing_beats++;
         lex_busy_from.push_back(cycle + ing_delay);
+        if (cycle + ing_delay > ing_busy_until) ing_busy_until = cycle + ing_delay;
         if (cycle + ing_delay + LEX_BUSY > flight_until)
           flight_until = cycle + ing_delay + LEX_BUSY;
       end
       while (lex_busy_from.size() > 0 && lex_busy_from[0] + LEX_BUSY < cycle)
       void'(lex_busy_from.pop_front());
+      ing_idle <= !(ing_hold || cycle <= ing_busy_until);
       lex_idle <= !(lex_busy_from.size() > 0 && lex_busy_from[0] <= cycle);
       if (u_gx_csr.gx_csr_drained_q && cycle <= flight_until) drained_early = 1'b1;
     end
@@ -667,14 +672,16 @@ module tb_gx_csr;
     rd(A_STATUS, 32'h2, "STATUS while a unit is busy");
     table_cmd(3, 0, 32'd1, SLVERR, "table write while busy");
     wr_rejected(A_START_STATE, 32'd9, "START_STATE while busy");
-    nfa_idle   = 1'b1;
 
-    // Stopped but a document still open at the input
-    ing_in_doc = 1'b1;
+    // Stopped but a document still open at the input, which the input unit opened before
+    // the last unit went idle
+    ing_hold = 1'b1;
+    cycles(2);
+    nfa_idle = 1'b1;
     cycles(DRAIN_WAIT);
     rd(A_STATUS, 32'h2, "STATUS while in a document");
     table_cmd(8, 0, 32'd2, SLVERR, "table read while in a document");
-    ing_in_doc = 1'b0;
+    ing_hold = 1'b0;
     wait_drained("after the document");
     check(stub_accesses == accesses_at_start, "no table request for a rejected command");
     rd(A_CNT_REJECTED, model_get(A_CNT_REJECTED), "CNT_REJECTED after rejections");
@@ -785,6 +792,16 @@ module tb_gx_csr;
     ing_last_only = 1'b0;
     ing_delay = 3;
     check(!drained_early, "DRAINED never set while a last beat was in flight");
+
+    // With nothing inside, DRAINED is set by the first STATUS read after a stop
+    wr(A_CTRL, 32'h1, OKAY, "enable with no input");
+    cycles(4);
+    wr(A_CTRL, 32'h0, OKAY, "stop with nothing inside");
+    rd(A_STATUS, 32'h3, "DRAINED on the first read after a stop");
+    wr(A_CTRL, 32'h1, OKAY, "enable with no input");
+    cycles(4);
+    wr(A_CTRL, 32'h3, OKAY, "drain with nothing inside");
+    rd(A_STATUS, 32'h3, "DRAINED on the first read after DRAIN");
   endtask
 
   // Drive one result event for a cycle and count it in the model

@@ -319,10 +319,11 @@ task automatic run_throughput(int count, real floor);
 endtask
 
 // Stop taking tokens during a long document of full beats and check the bytes held in the
-// ingress once the input stands. The large build reopens tready while the queue count plus the
-// beat in flight is at most 12, so the 16-byte queue fills and the group register holds one
-// more group. Bytes discarded after a mark in earlier phases never leave, so they are set aside.
-// The small build holds at most six queued bytes and its one-byte group.
+// ingress once the input stands. The ingress reopens tready while the queue count plus the beat
+// in flight is at most its fill limit (12 large, 5 small), so the large build's 16-byte queue
+// fills and the group register holds one more group, and the small build holds at most nine
+// queued bytes and its one-byte group. Bytes discarded after a mark in earlier phases never
+// leave, so they are set aside.
 task automatic run_stall_fill();
   gx_case_t one[$];
   string t = "<r>";
@@ -349,14 +350,134 @@ task automatic run_stall_fill();
       $display("stall fill: %0d bytes held in the ingress with the token stream stopped", held);
       if (GX_W == 4 && held != 16 + GX_W) begin
         fail($sformatf("stall fill held %0d bytes, expected %0d", held, 16 + GX_W));
-      end else if (GX_W == 1 && held > 6 + GX_W) begin
-        fail($sformatf("stall fill held %0d bytes, expected at most %0d", held, 6 + GX_W));
+      end else if (GX_W == 1 && held > ING_FILL + 4 + GX_W) begin
+        fail($sformatf(
+             "stall fill held %0d bytes, expected at most %0d", held, ING_FILL + 4 + GX_W));
       end else begin
         passed++;
       end
       ready_pct = 100;
     end
   join
+endtask
+
+// Send documents back to back from a source that never pauses and always keeps every byte,
+// and compare the input gap at each boundary (from the tlast beat to the next document's
+// first beat) with the beat spacing inside the documents. The groups must reach the lexer
+// without a gap between documents as well.
+task automatic run_back_to_back(int count);
+  gx_case_t cases[$];
+  int start_cycle;
+  int start_bytes;
+  hole_pct = 0;
+  idle_pct = 0;
+  ready_pct = 100;
+  credit_delay_max = 4;
+  empty_last_pct = 0;
+  for (int k = 0; k < count; k++) begin
+    string t = "<Document>";
+    int size = 40 + $urandom_range(300);
+    while (t.len() < size) t = {t, rand_element(1)};
+    cases.push_back(mk($sformatf("back to back %0d", k), {t, "</Document>"}));
+  end
+  boundary_gaps = 0;
+  boundary_gap_sum = 0;
+  boundary_gap_max = 0;
+  inner_gaps = 0;
+  inner_gap_sum = 0;
+  inner_gap_max = 0;
+  group_gap_max = 0;
+  last_beat_cycle = -1;
+  last_tlast_cycle = -1;
+  last_end_group_cycle = -1;
+  start_cycle = cycle;
+  start_bytes = bytes_total;
+  measure = 1;
+  run_cases(cases);
+  measure = 0;
+  empty_last_pct = 25;
+  $display("back to back: %0d boundaries, gap from tlast to the next first beat %0.2f cycles on average and %0d at most",
+           boundary_gaps, real'(boundary_gap_sum) / real'(boundary_gaps), boundary_gap_max);
+  $display("back to back: beat spacing inside a document %0.2f cycles on average and %0d at most, group gap at the lexer %0d at most",
+           real'(inner_gap_sum) / real'(inner_gaps), inner_gap_max, group_gap_max);
+  $display("back to back: %0d bytes in %0d cycles, %0.2f bytes a cycle", bytes_total - start_bytes,
+           cycle - start_cycle, real'(bytes_total - start_bytes) / real'(cycle - start_cycle));
+  if (boundary_gaps != count - 1) begin
+    fail($sformatf("back to back: %0d boundaries measured of %0d", boundary_gaps, count - 1));
+  end else if (boundary_gap_max > inner_gap_max) begin
+    fail($sformatf("back to back: boundary gap %0d cycles, beat spacing %0d", boundary_gap_max,
+                   inner_gap_max));
+  end else if (group_gap_max != 1) begin
+    fail($sformatf("back to back: group gap %0d cycles at a document boundary", group_gap_max));
+  end else begin
+    passed++;
+  end
+endtask
+
+// Send one long document of whole beats from a source that is otherwise always valid, and
+// every eight beats let it miss the given number of cycles in which tready is high. Count the
+// cycles in which the lexer could take a group of the document but none is offered.
+task automatic send_paused(byte unsigned doc[$], int pause);
+  int pos = 0;
+  int beats = 0;
+  sent_docs.push_back(doc);
+  while (pos < doc.size()) begin
+    logic [3:0] keep;
+    logic [31:0] data;
+    keep = 4'b0000;
+    data = $urandom();
+    for (int lane = 0; lane < 4; lane++) begin
+      if (pos < doc.size()) begin
+        keep[lane] = 1;
+        data[8*lane+:8] = doc[pos];
+        pos++;
+      end
+    end
+    if (beats > 0 && beats % 8 == 0) begin
+      s_axis_tvalid <= 0;
+      @(posedge clk);
+      while (!s_axis_tready) @(posedge clk);
+      repeat (pause - 1) @(posedge clk);
+    end
+    s_axis_tdata  <= data;
+    s_axis_tkeep  <= keep;
+    s_axis_tlast  <= pos == doc.size();
+    s_axis_tvalid <= 1;
+    @(posedge clk);
+    while (!s_axis_tready) @(posedge clk);
+    beats++;
+  end
+  docs_sent++;
+  bytes_total += doc.size();
+endtask
+
+task automatic run_paused(int pause, bit absorbed);
+  gx_case_t c;
+  byte unsigned doc[$];
+  string t = "<Document>";
+  int start_cycle;
+  hole_pct = 0;
+  idle_pct = 0;
+  ready_pct = 100;
+  credit_delay_max = 4;
+  while (t.len() < 2000) t = {t, rand_element(1)};
+  c = mk($sformatf("paused source %0d", pause), {t, "</Document>"});
+  plan(c, doc);
+  starved = 0;
+  start_cycle = cycle;
+  measure = 1;
+  send_paused(doc, pause);
+  s_axis_tvalid <= 0;
+  wait_done();
+  measure = 0;
+  $display("paused source: pauses of %0d cycles every 8 beats, %0d bytes in %0d cycles, lexer starved %0d cycles",
+           pause, doc.size(), cycle - start_cycle, starved);
+  if (absorbed && starved != 0) begin
+    fail($sformatf("paused source: a pause of %0d cycles starved the lexer %0d cycles", pause,
+                   starved));
+  end else begin
+    passed++;
+  end
 endtask
 
 task automatic run_all();
@@ -436,4 +557,18 @@ task automatic run_all();
 
   $display("phase: throughput");
   run_throughput(8, (GX_W == 4) ? 3.0 : 0.9);
+  $display("  %0d passed, %0d failed so far", passed, failed);
+
+  $display("phase: documents back to back");
+  run_back_to_back(40);
+  $display("  %0d passed, %0d failed so far", passed, failed);
+
+  // The large build's input cannot run ahead of a lexer at four bytes a cycle, so only the
+  // small build can make up a pause
+  $display("phase: paused source");
+  if (GX_W == 1) begin
+    for (int pause = 1; pause <= ING_PAUSE + 1; pause++) run_paused(pause, pause <= ING_PAUSE);
+  end else begin
+    $display("paused source: not run in the large build, whose input cannot outrun its lexer");
+  end
 endtask

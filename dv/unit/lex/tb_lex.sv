@@ -7,6 +7,10 @@ module tb_lex;
 
   localparam int DOC_MAX = 16777216;
 
+  // Fill limit of the ingress queue and the source pause it absorbs, from the unit document
+  localparam int ING_FILL = (GX_W == 4) ? 12 : 5;
+  localparam int ING_PAUSE = 3;
+
   // Document under test with its hand-derived result (status -1: take the model's)
   typedef struct {
     string name;
@@ -46,7 +50,7 @@ module tb_lex;
   wire [1:0] gx_ing_grp_mark_status;
   wire [3:0] gx_ing_grp_mark_code;
   wire [2:0] gx_ing_bytes;
-  wire gx_ing_in_doc;
+  wire gx_ing_idle;
 
   // Tokens and credits
   wire gx_lex_tok_valid;
@@ -85,7 +89,7 @@ module tb_lex;
       .gx_ing_grp_mark_status(gx_ing_grp_mark_status),
       .gx_ing_grp_mark_code  (gx_ing_grp_mark_code),
       .gx_ing_bytes          (gx_ing_bytes),
-      .gx_ing_in_doc         (gx_ing_in_doc)
+      .gx_ing_idle           (gx_ing_idle)
   );
 
   gx_lex u_lex (
@@ -123,6 +127,7 @@ module tb_lex;
   int ready_pct = 80;
   int credit_delay_max = 20;
   int accept_low_pct = 0;
+  int empty_last_pct = 25;
 
   int passed = 0;
   int failed = 0;
@@ -208,7 +213,7 @@ module tb_lex;
           pos++;
         end
       end
-      last = (pos == doc.size()) && ($urandom_range(3) != 0 || keep == 0);
+      last = (pos == doc.size()) && ($urandom_range(99) >= empty_last_pct || keep == 0);
       s_axis_tdata  <= data;
       s_axis_tkeep  <= keep;
       s_axis_tlast  <= last;
@@ -328,6 +333,48 @@ module tb_lex;
     end
   end
 
+  // Measure the input gap at each document boundary and the beat spacing inside documents,
+  // the group gap at the lexer between documents, and the cycles in which the lexer could
+  // take a group of an unfinished document but none is offered
+  bit measure = 0;
+  int last_beat_cycle = -1;
+  int last_tlast_cycle = -1;
+  int boundary_gap_max = 0;
+  int boundary_gaps = 0;
+  int boundary_gap_sum = 0;
+  int inner_gap_max = 0;
+  int inner_gaps = 0;
+  int inner_gap_sum = 0;
+  int last_end_group_cycle = -1;
+  int group_gap_max = 0;
+  int starved = 0;
+  bit grp_open = 0;
+  always @(posedge clk) begin
+    if (rst_n && s_axis_tvalid && s_axis_tready) begin
+      if (measure && !in_doc_tb && last_tlast_cycle >= 0) begin
+        boundary_gaps++;
+        boundary_gap_sum += cycle - last_tlast_cycle;
+        if (cycle - last_tlast_cycle > boundary_gap_max) boundary_gap_max = cycle - last_tlast_cycle;
+      end else if (measure && in_doc_tb && last_beat_cycle >= 0) begin
+        inner_gaps++;
+        inner_gap_sum += cycle - last_beat_cycle;
+        if (cycle - last_beat_cycle > inner_gap_max) inner_gap_max = cycle - last_beat_cycle;
+      end
+      last_beat_cycle = cycle;
+      if (s_axis_tlast) last_tlast_cycle = cycle;
+    end
+    if (rst_n && gx_ing_grp_valid && gx_lex_grp_ready) begin
+      if (measure && !grp_open && last_end_group_cycle >= 0 &&
+          cycle - last_end_group_cycle > group_gap_max) begin
+        group_gap_max = cycle - last_end_group_cycle;
+      end
+      grp_open = !gx_ing_grp_end;
+      if (gx_ing_grp_end) last_end_group_cycle = cycle;
+    end else if (rst_n && measure && grp_open && gx_lex_grp_ready && !gx_ing_grp_valid) begin
+      starved++;
+    end
+  end
+
   // End a run that stops making progress: no beat, group or token taken for a long time
   localparam int WATCHDOG_CYCLES = 20000;
   int stalled = 0;
@@ -425,9 +472,9 @@ module tb_lex;
       fail($sformatf("time-out, %0d of %0d documents done", docs_done, docs_sent));
     end
     repeat (4) @(posedge clk);
-    if (!gx_lex_idle || gx_ing_in_doc) begin
+    if (!gx_lex_idle || !gx_ing_idle) begin
       fail($sformatf(
-           "not idle after the last document: idle %0b in_doc %0b", gx_lex_idle, gx_ing_in_doc));
+           "not idle after the last document: lexer %0b ingress %0b", gx_lex_idle, gx_ing_idle));
     end
   endtask
 
