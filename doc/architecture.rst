@@ -325,7 +325,7 @@ of the unit that drives them.
      - AXI4-Stream input, ``gx_csr_accepting``, ``gx_csr_doc_limit[24:0]``,
        ``gx_lex_grp_ready``
      - ``s_axis_tready``, groups, ``gx_ing_bytes[2:0]`` (bytes accepted this
-       cycle), ``gx_ing_in_doc``
+       cycle), ``gx_ing_idle``
    * - gx_lex
      - groups, ``gx_sym_tok_ready``, the three credit returns
      - ``gx_lex_grp_ready``, tokens, ``gx_lex_idle``
@@ -354,7 +354,7 @@ of the unit that drives them.
        ``gx_res_done_count[12:0]`` (one pulse per header transferred),
        table ack and data
    * - gx_csr
-     - AXI4-Lite, idle and ready flags, ``gx_ing_in_doc``, ``gx_ing_bytes``,
+     - AXI4-Lite, idle and ready flags, ``gx_ing_bytes``,
        ``gx_res_done*``, ``gx_nfa_table_fault``, table acks and data
      - ``gx_csr_accepting``, ``gx_csr_doc_limit``, ``gx_csr_start_state``,
        ``gx_csr_accept_count``, table bus

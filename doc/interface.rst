@@ -517,7 +517,11 @@ the same cycle. ``ACCEPTING`` is set while
 ``READY`` and ``ENABLE`` are set and ``DRAIN`` is clear. ``DRAINED`` is set
 while the block is not accepting, no document has been partly accepted, and
 no document or result is inside the block, including a result packet not yet
-fully transferred.
+fully transferred. It is set without a settle time, one cycle after the block
+has become empty with the input closed. When nothing is inside the block and
+no document is partly accepted, a read of ``STATUS`` issued after the write
+response of a ``CTRL`` write that sets ``DRAIN`` or clears ``ENABLE`` returns
+``DRAINED`` set.
 
 Drain and table updates
 ~~~~~~~~~~~~~~~~~~~~~~~

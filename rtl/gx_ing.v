@@ -88,7 +88,10 @@ module gx_ing (
   reg  [   QUEUE_PTR_W-1:0] gx_ing_wr_ptr_q;
   reg  [   QUEUE_PTR_W-1:0] gx_ing_rd_ptr_q;
   reg  [               2:0] gx_ing_take_q;
+  reg  [   QUEUE_PTR_W-1:0] gx_ing_cnt_q;
+  reg  [   QUEUE_PTR_W-1:0] gx_ing_avail_q;
   reg                       gx_ing_drop_q;
+  reg  [      GX_OFF_W-1:0] gx_ing_drop_len_q;
   reg  [      GX_OFF_W-1:0] gx_ing_off_q;
   reg  [      GX_OFF_W-1:0] gx_ing_len_q;
   reg                       gx_ing_first_q;
@@ -97,9 +100,8 @@ module gx_ing (
   reg                       gx_ing_tready_q;
   reg                       gx_ing_open_q;
 
-  // Hold the document ends
+  // Hold the document ends and the length of a dropped document
   reg  [ENDS*QUEUE_PTR_W-1:0] gx_ing_ends_pos_q;
-  reg  [   ENDS*GX_OFF_W-1:0] gx_ing_ends_len_q;
   reg  [     ENDS_SLOT_W-1:0] gx_ing_ends_wr_q;
   reg  [     ENDS_SLOT_W-1:0] gx_ing_ends_rd_q;
   reg  [      ENDS_CNT_W-1:0] gx_ing_ends_cnt_q;
@@ -149,7 +151,6 @@ module gx_ing (
   // Read the head document end
   wire gx_ing_head_known = gx_ing_ends_cnt_q != {ENDS_CNT_W{1'b0}};
   wire [QUEUE_PTR_W-1:0] gx_ing_head_pos = gx_ing_ends_pos_q[QUEUE_PTR_W*gx_ing_ends_rd_q+:QUEUE_PTR_W];
-  wire [GX_OFF_W-1:0] gx_ing_head_len = gx_ing_ends_len_q[GX_OFF_W*gx_ing_ends_rd_q+:GX_OFF_W];
 
   // Read the queue head
   reg     [      8*GX_W-1:0] gx_ing_head;
@@ -240,7 +241,7 @@ module gx_ing (
   always @(posedge clk) begin
     if (gx_ing_pop) begin
       gx_ing_grp_data <= gx_ing_head;
-      gx_ing_grp_off <= gx_ing_send_end ? gx_ing_head_len : gx_ing_off_q;
+      gx_ing_grp_off <= gx_ing_send_end ? gx_ing_drop_len_q : gx_ing_off_q;
       gx_ing_grp_mark_idx <= gx_ing_bad_idx;
       case (gx_ing_bad_verdict)
         VERDICT_DOCLEN: begin
@@ -339,43 +340,85 @@ module gx_ing (
   // Once its end is known, the read pointer jumps there and the next document stays.
   wire gx_ing_mark_now = gx_ing_pop & gx_ing_mark;
   wire gx_ing_skip = gx_ing_drop_q & !gx_ing_head_known;
-  wire gx_ing_push = gx_ing_beat_valid_s1 & !gx_ing_skip;
   wire gx_ing_pop_bytes = gx_ing_pop & !gx_ing_drop_q;
-  wire [QUEUE_PTR_W-1:0] gx_ing_wr_ptr_next = gx_ing_push ?
-      gx_ing_wr_ptr_q + {2'b00, gx_ing_beat_count_s1} : gx_ing_wr_ptr_q;
+  wire [2:0] gx_ing_push_count = gx_ing_skip ? 3'd0 : gx_ing_beat_count_s1;
+  wire [2:0] gx_ing_pop_count = gx_ing_pop_bytes ? gx_ing_take : 3'd0;
+  wire [QUEUE_PTR_W-1:0] gx_ing_wr_ptr_next = gx_ing_wr_ptr_q + {2'b00, gx_ing_push_count};
   reg [QUEUE_PTR_W-1:0] gx_ing_rd_ptr_next;
   always @(*) begin
     if (gx_ing_drop_q) begin
       gx_ing_rd_ptr_next = gx_ing_head_known ? gx_ing_head_pos : gx_ing_wr_ptr_q;
-    end else if (gx_ing_pop_bytes) begin
-      gx_ing_rd_ptr_next = gx_ing_rd_ptr_q + {2'b00, gx_ing_take};
     end else begin
-      gx_ing_rd_ptr_next = gx_ing_rd_ptr_q;
+      gx_ing_rd_ptr_next = gx_ing_rd_ptr_q + {2'b00, gx_ing_pop_count};
     end
   end
-  wire [QUEUE_PTR_W-1:0] gx_ing_cnt_next = gx_ing_wr_ptr_next - gx_ing_rd_ptr_next;
 
-  // Note each document end with its queue position, and find the head end for the next pop
-  wire gx_ing_end_push = gx_ing_beat_valid_s1 & gx_ing_beat_last_s1;
+  // Note each document end with its queue position. A tlast beat is always a valid one.
+  wire gx_ing_end_push = gx_ing_beat_last_s1;
   wire gx_ing_end_pop = gx_ing_doc_done;
   wire [ENDS_CNT_W-1:0] gx_ing_ends_cnt_next = gx_ing_ends_cnt_q +
       {{ENDS_CNT_W - 1{1'b0}}, gx_ing_end_push} - {{ENDS_CNT_W - 1{1'b0}}, gx_ing_end_pop};
   wire [ENDS_SLOT_W-1:0] gx_ing_ends_rd_next = gx_ing_ends_rd_q +
       {{ENDS_SLOT_W - 1{1'b0}}, gx_ing_end_pop};
-  wire gx_ing_older_end = gx_ing_ends_cnt_q > {{ENDS_CNT_W - 1{1'b0}}, gx_ing_end_pop};
-  wire [QUEUE_PTR_W-1:0] gx_ing_head_pos_next = gx_ing_older_end ?
-      gx_ing_ends_pos_q[QUEUE_PTR_W*gx_ing_ends_rd_next+:QUEUE_PTR_W] : gx_ing_wr_ptr_next;
-  wire gx_ing_head_known_next = gx_ing_ends_cnt_next != {ENDS_CNT_W{1'b0}};
-  wire [QUEUE_PTR_W-1:0] gx_ing_avail_next = gx_ing_head_known_next ?
-      gx_ing_head_pos_next - gx_ing_rd_ptr_next : gx_ing_cnt_next;
+
+  // Count the queued bytes and those of the head document from the registered counts, so
+  // the read pointer, which fans out to the read mux, stays out of these paths. After an
+  // end group the next document's bytes run from the old end to the next end, or to the
+  // write pointer while its own end is not yet known.
+  //
+  // The head counts take the last group as the document's end even when it is marked,
+  // which keeps the verdict mux out of their paths. A marked group starts the drop, which
+  // ignores them, and they are computed afresh in every cycle of it.
+  wire gx_ing_last_pop = gx_ing_pop & (gx_ing_send_end | gx_ing_last_group);
+  wire [ENDS_SLOT_W-1:0] gx_ing_ends_next_slot = gx_ing_ends_rd_q +
+      {{ENDS_SLOT_W - 1{1'b0}}, gx_ing_last_pop};
+  wire [ENDS_CNT_W-1:0] gx_ing_ends_left = gx_ing_ends_cnt_q +
+      {{ENDS_CNT_W - 1{1'b0}}, gx_ing_end_push} - {{ENDS_CNT_W - 1{1'b0}}, gx_ing_last_pop};
+  wire gx_ing_head_known_next = gx_ing_ends_left != {ENDS_CNT_W{1'b0}};
+  wire gx_ing_older_end = gx_ing_ends_cnt_q > {{ENDS_CNT_W - 1{1'b0}}, gx_ing_last_pop};
+  wire [QUEUE_PTR_W-1:0] gx_ing_next_pos = gx_ing_older_end ?
+      gx_ing_ends_pos_q[QUEUE_PTR_W*gx_ing_ends_next_slot+:QUEUE_PTR_W] : gx_ing_wr_ptr_next;
+  wire [QUEUE_PTR_W-1:0] gx_ing_left = gx_ing_cnt_q - {2'b00, gx_ing_pop_count};
+  wire [QUEUE_PTR_W-1:0] gx_ing_head_left = gx_ing_avail_q - {2'b00, gx_ing_pop_count};
+  reg [QUEUE_PTR_W-1:0] gx_ing_cnt_next;
+  reg [QUEUE_PTR_W-1:0] gx_ing_avail_next;
+  always @(*) begin
+    if (gx_ing_drop_q) begin
+      gx_ing_cnt_next = gx_ing_head_known ? gx_ing_wr_ptr_next - gx_ing_head_pos :
+                        {QUEUE_PTR_W{1'b0}};
+    end else begin
+      gx_ing_cnt_next = gx_ing_left + {2'b00, gx_ing_push_count};
+    end
+    if (gx_ing_last_pop) begin
+      gx_ing_avail_next = gx_ing_next_pos - gx_ing_head_pos;
+    end else if (gx_ing_drop_q) begin
+      gx_ing_avail_next = {QUEUE_PTR_W{1'b0}};
+    end else if (gx_ing_head_known) begin
+      gx_ing_avail_next = gx_ing_head_left;
+    end else begin
+      gx_ing_avail_next = gx_ing_head_left + {2'b00, gx_ing_push_count};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gx_ing_ends_pos_q <= {ENDS * QUEUE_PTR_W{1'b0}};
-      gx_ing_ends_len_q <= {ENDS * GX_OFF_W{1'b0}};
     end else if (gx_ing_end_push) begin
       gx_ing_ends_pos_q[QUEUE_PTR_W*gx_ing_ends_wr_q+:QUEUE_PTR_W] <= gx_ing_wr_ptr_next;
-      gx_ing_ends_len_q[GX_OFF_W*gx_ing_ends_wr_q+:GX_OFF_W] <= gx_ing_len_next;
+    end
+  end
+
+  // Keep the length of the head document for the end group of a drop. Up to a mark the
+  // whole of a head document with a known end is queued, so its length is the offset of
+  // the next group plus its queued bytes. A head document without a known end is the one
+  // at the input, whose length is taken with its tlast beat.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_ing_drop_len_q <= {GX_OFF_W{1'b0}};
+    end else if (gx_ing_end_push && !gx_ing_head_known) begin
+      gx_ing_drop_len_q <= gx_ing_len_next;
+    end else if (!gx_ing_drop_q) begin
+      gx_ing_drop_len_q <= gx_ing_off_q + {{GX_OFF_W - QUEUE_PTR_W{1'b0}}, gx_ing_avail_q};
     end
   end
 
@@ -401,7 +444,7 @@ module gx_ing (
     gx_ing_verdict_next = gx_ing_verdict_q;
     for (write_index = 0; write_index < BEAT_BYTES; write_index = write_index + 1) begin
       gx_ing_write_slot = gx_ing_wr_ptr_q[QUEUE_SLOT_W-1:0] + write_index[QUEUE_SLOT_W-1:0];
-      if (gx_ing_push && write_index < gx_ing_beat_count_s1) begin
+      if (write_index < gx_ing_push_count) begin
         gx_ing_queue_next[8*gx_ing_write_slot+:8]   = gx_ing_beat_data_s1[8*write_index+:8];
         gx_ing_verdict_next[2*gx_ing_write_slot+:2] = gx_ing_verdict[2*write_index+:2];
       end
@@ -418,6 +461,8 @@ module gx_ing (
       gx_ing_wr_ptr_q   <= {QUEUE_PTR_W{1'b0}};
       gx_ing_rd_ptr_q   <= {QUEUE_PTR_W{1'b0}};
       gx_ing_take_q     <= 3'd0;
+      gx_ing_cnt_q      <= {QUEUE_PTR_W{1'b0}};
+      gx_ing_avail_q    <= {QUEUE_PTR_W{1'b0}};
       gx_ing_full_group <= 1'b0;
       gx_ing_last_group <= 1'b0;
       gx_ing_ends_wr_q  <= {ENDS_SLOT_W{1'b0}};
@@ -432,6 +477,8 @@ module gx_ing (
       // Move the pointers and register the head document's state for the next pop
       gx_ing_wr_ptr_q   <= gx_ing_wr_ptr_next;
       gx_ing_rd_ptr_q   <= gx_ing_rd_ptr_next;
+      gx_ing_cnt_q      <= gx_ing_cnt_next;
+      gx_ing_avail_q    <= gx_ing_avail_next;
       gx_ing_full_group <= gx_ing_avail_next >= GX_W;
       gx_ing_take_q     <= (gx_ing_avail_next >= GX_W) ? GX_W[2:0] : gx_ing_avail_next[2:0];
       gx_ing_last_group <= gx_ing_head_known_next & (gx_ing_avail_next <= GX_W);
@@ -443,7 +490,7 @@ module gx_ing (
       gx_ing_drop_q     <= gx_ing_drop_next;
 
       // Number the groups. Only a document's last group is short, and it restarts the count.
-      if (gx_ing_pop && (gx_ing_send_end || gx_ing_last_group)) begin
+      if (gx_ing_last_pop) begin
         gx_ing_off_q <= {GX_OFF_W{1'b0}};
       end else if (gx_ing_pop) begin
         gx_ing_off_q <= gx_ing_off_q + GROUP_STEP;

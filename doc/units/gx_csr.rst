@@ -156,25 +156,86 @@ Drain
 register. ``gx_ing`` finishes a document it has started and takes no new one
 while the signal is low.
 
-``DRAINED`` is a register. It is cleared in the cycle after any of these is
-seen: ``READY`` low, ``ENABLE`` and not ``DRAIN`` (the next value of
-``gx_csr_accepting``), ``gx_csr_accepting`` itself, ``gx_ing_in_doc``, or a
-nonzero ``gx_ing_bytes``. It is set after the input is closed in that sense
-and all six idle flags (``gx_lex_idle`` to ``gx_res_idle``) have been high
-for 16 cycles in a row (the settle counter runs up to ``GX_CSR_SETTLE``, 15).
+``DRAINED`` is a register. It is set in the cycle after a cycle in which
+``READY`` is set or rising, ``gx_csr_accepting`` and its next value (``READY``,
+``ENABLE`` and not ``DRAIN``) are both low, and all seven idle flags
+(``gx_ing_idle`` to ``gx_res_idle``) are high. There is no settle time, so
+``DRAINED`` rises with ``READY`` after a reset, and two cycles after a
+``CTRL`` write that stops the input is served when nothing is inside the
+block. A read of ``STATUS`` issued after that write's response therefore
+returns ``DRAINED`` set.
 
-The settle time covers a beat taken in the last accepting cycle. Such a beat
-can be a whole document (one beat with ``tlast``), so ``gx_ing_in_doc`` never
-rises for it, and it can sit in the input unit for a few cycles before the
-lexer drops its idle flag. ``DRAINED`` stays clear if the lexer goes busy
-within 16 cycles after the beat's cycle, and you must keep that gap when you
-change ``gx_ing`` or ``gx_lex``. The unit testbench checks gaps of 1 to 12
-cycles.
+Once set, ``DRAINED`` is cleared only when the input opens, in the cycle after
+``gx_csr_accepting`` or its next value is seen high or ``gx_ing_idle`` is seen
+low. A unit can leave idle while it serves a table access, and a following
+command must not be rejected because of it. This is safe because no document
+can enter while the input is closed.
 
-Once set, ``DRAINED`` is cleared only by the input conditions above, not by
-an idle flag. A unit can leave idle while it serves a table access, and a
-following command must not be rejected because of it. This is safe because
-no document can enter while the input is closed.
+The rule is exact only if no document, token, event or result can be between
+two units while every flag reads idle. The idle flag of ``gx_ing`` is low while
+a document is partly accepted, so a high flag also means the input is at a
+document boundary. The table lists every link and the flag that covers an item
+on it.
+
+.. list-table:: Links and idle flags
+   :header-rows: 1
+
+   * - Link
+     - Item in transit
+     - Covered by
+   * - Input stream to ``gx_ing``
+     - A beat taken in the last accepting cycle
+     - ``gx_ing_idle``, which is loaded from the unit's next state and falls
+       in the cycle after any beat is taken
+   * - Groups, ``gx_ing`` to ``gx_lex``
+     - ``gx_ing_grp_valid``
+     - ``gx_ing_idle``. A group taken is in the lexer's input queue or scan
+       stage in the next cycle, which ``gx_lex_idle`` includes. The lexer
+       also stays busy from a document's first group to its end group
+   * - Tokens, ``gx_lex`` to ``gx_sym``
+     - ``gx_lex_tok_valid``
+     - ``gx_lex_idle``. A token taken is in the resolver's name state or
+       queue in the next cycle
+   * - Tokens, ``gx_sym`` to ``gx_prd``
+     - The head of the resolver's output queue
+     - ``gx_sym_idle``, because ``gx_prd`` pops it only when it is done with
+       it, and ``gx_prd_idle`` is low from a document's first token to its
+       ``DOC_END``
+   * - Tag events, ``gx_prd`` to ``gx_nfa``
+     - ``gx_prd_te_valid``
+     - ``gx_prd_idle``, and ``gx_nfa_idle`` after the event is taken (see
+       below)
+   * - Operations and responses, ``gx_nfa`` and ``gx_stk``
+     - ``gx_nfa_op_valid``, ``gx_stk_pw_valid``, ``gx_stk_cm_valid``
+     - ``gx_nfa_idle`` for operations, ``gx_stk_idle`` for the parent words.
+       A commit response is not in ``gx_stk_idle``, but ``gx_nfa`` counts the
+       step as outstanding from the edge that issues the commit until the
+       response is resolved, so its flag covers it
+   * - Accept events, ``gx_nfa`` to ``gx_res``
+     - ``gx_nfa_ae_valid``
+     - ``gx_nfa_idle``, then ``gx_res_idle``
+   * - Result output
+     - A packet owed or part way out
+     - ``gx_res_idle``, which includes the output FIFO that drives
+       ``m_axis_tvalid``
+   * - Work credits to ``gx_lex``
+     - A one-cycle return pulse
+     - Nothing needs to cover it. The lexer counts the pulse at the same edge
+       that sets ``DRAINED``, and ``gx_nfa_idle`` includes its own pulse
+
+``gx_nfa_idle`` is the only registered flag. It reads the unit's state one
+cycle late, but it is also cleared in the cycle after ``gx_prd_te_valid`` is
+seen. A high flag in cycle t therefore means that the unit held nothing in
+cycle t - 1 and was offered no tag event then, and since only a tag event (or
+a table access, which needs ``DRAINED``) brings work into it, it holds nothing
+in cycle t either. An event offered in cycle t keeps ``gx_prd_idle`` low in
+t, keeps the registered flag low in t + 1 and sits in the NFA queue from
+t + 1. The lag can only make the unit read busy one cycle longer, so
+``gx_xpf`` passes the flag on unchanged. The other flags are decoded from the
+unit's registers in the same cycle. These statements come from reading the
+idle expressions and the link registers of every unit, and the checkers
+assert the ``gx_ing`` flag against its state in every cycle. No proof or test
+covers the flags of the units behind the lexer one by one.
 
 Counters
 --------
@@ -239,7 +300,10 @@ AXI4-Lite checker on the slave ports.
 The checker ``dv/checkers/gx_csr_chk.sv`` covers the slave's quiet time
 before ``READY``, one request at a time, the table request held with stable
 fields until an ack, one ack at a time, an ack answered with OKAY, the drain
-rules, the range of ``DOC_LIMIT`` and the clear winning over an event. It also
+rules, the range of ``DOC_LIMIT`` and the clear winning over an event. The drain
+rules are that ``DRAINED`` is set only the cycle after every idle flag was high
+with the input closed, that it is then set without delay, and that the input
+is closed while it is set. It also
 checks that ``gx_stk_ready`` and ``gx_res_ready`` stay high once both are set,
 because ``READY`` never falls.
 

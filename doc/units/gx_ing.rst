@@ -22,42 +22,106 @@ Pipeline
        count
    * - Queue
      - ``gx_ing_queue_q`` (16 bytes), ``gx_ing_verdict_q`` (2 bits a byte),
-       pointers, count
-     - Bytes of the current document in order, each with the verdict of its
-       checks
+       read and write pointers
+     - Bytes in order, each with the verdict of its checks. Bytes of several
+       documents can be queued at once
+   * - End list
+     - ``gx_ing_ends_*_q`` (four entries)
+     - One entry for each document whose ``tlast`` beat has been queued: the
+       write pointer after its last byte and its length
    * - Group
      - ``gx_ing_grp_*``
      - The next group, marked at its first failing byte, held until
        ``gx_lex`` takes it
 
-A group is formed from the head of the queue whenever four bytes (one in the
-small build) are waiting, or when the document's ``tlast`` has reached the
-queue and the rest fits in one group. Groups are therefore always full except
-the last one of a document, which is what ``gx_lex`` needs to sustain its rate.
-The conditions "a full group is waiting" and "the last group is waiting" are
-kept in registers, so the pop decision, which fans out to the whole group
-register, starts two gates from a flop. The byte queue is a 16-byte register
-file, so the unit has no memories.
+A group is formed from the bytes of the oldest document in the queue (the head
+document) whenever four bytes of it (one in the small build) are waiting, or
+when its end is in the end list and its remaining bytes fit in one group. A
+group never holds bytes of two documents. Groups are therefore always full
+except the last one of a document, which is what ``gx_lex`` needs to sustain
+its rate. The bytes of the head document that are waiting are the distance
+from the read pointer to the head entry of the end list, or the whole queue
+while the end list is empty. The take count and the conditions "a full group
+is waiting" and "the last group is waiting" are kept in registers, so the pop
+decision, which fans out to the whole group register, starts two gates from a
+flop. The byte queue is a 16-byte register file, so the unit has no memories.
 
-``s_axis_tready`` comes from a register that is set only when the queue count
-plus the kept bytes of the beat that may be in flight is at most a fill limit.
-The limit is 12 in the large build, so the queue still has room for a whole
-beat after the one in flight. In the small build it is 2, because the lexer
-takes one byte a cycle and every byte queued beyond what covers the two-cycle
-ready loop only delays the document end. With full beats the queue then holds
-at most six bytes and is never empty while the document has bytes at the
-input, so the end group leaves three to six cycles after the ``tlast`` beat is
-accepted. The 16-byte register file is kept in both builds. The tready
-register is low during reset. The
-first beat of a document is accepted only while ``gx_csr_accepting`` is high.
-Once a document has started, beats are taken until its ``tlast``
-whatever ``gx_csr_accepting`` does.
+The end list decouples the input from the group side, so the first beat of
+the next document is taken as soon as the queue has room, and its groups
+follow the previous end group in the next cycle. The offset, UTF-8 history,
+``DOC_LIMIT`` room and length of the input side restart with the beat after a
+``tlast``, and the group offset restarts after each end group, so nothing of
+one document reaches the checks or offsets of the next.
 
-The queue holds one document at a time. After a ``tlast`` is accepted,
-``tready`` stays low until the cycle after that document's end group has been
-loaded into the group register. This keeps a document boundary out of the
-queue and costs about six cycles per document (the throughput run of the unit
-testbench lost 57 cycles over eight documents of 2,000 bytes).
+``s_axis_tready`` comes from a register that is set only when the queued bytes
+plus the kept bytes of the beat that may be in flight are at most the fill
+limit, and the end list plus a ``tlast`` beat in flight leaves room for one
+more end. The fill limit is ``GX_W`` times the two-cycle ready loop plus the
+source pause that the queue absorbs (``PAUSE_CYCLES``), and a beat beyond it
+must still fit the 16-byte queue.
+
+.. list-table:: Queue sizing
+   :header-rows: 1
+
+   * - Build
+     - Fill limit
+     - Most bytes queued
+     - Pause absorbed
+   * - Large
+     - 12 bytes (``4 * (2 + 1)``)
+     - 16
+     - none at four bytes a cycle, see below
+   * - Small
+     - 5 bytes (``1 * (2 + 3)``)
+     - 9
+     - 3 cycles
+
+A pause is counted in cycles in which ``tready`` is high and the source offers
+no beat. In the small build a source that sends whole beats whenever
+``tready`` is high gets one beat every four cycles, and a pause of up to three
+cycles leaves the lexer busy, because the queue holds five bytes when
+``tready`` rises and the next beat reaches the group register two cycles after
+it is taken. The queue refills after a pause because it takes a beat (four
+bytes) a cycle while it has room. Each pause cycle beyond three costs the
+lexer one cycle. The price of the deeper queue is latency, because every byte
+queued ahead of a document's last beat is one more cycle before its end group
+in the small build, so the end group reaches the lexer up to nine cycles after
+the ``tlast`` beat is accepted (five queued bytes and four of the beat). The
+worst latency of the payment test in the small build is 48 cycles with this
+limit, exactly the 48-cycle target, against 45 with the former limit of two
+bytes (``make test TEST_ONLY=top_payment_small``). Lowering ``PAUSE_CYCLES`` to 2
+gives one cycle of latency back and absorbs pauses of two cycles. In the large build the input cannot run ahead of a
+lexer that takes four bytes a cycle, so no queue depth makes up a pause there.
+The fill limit of 12 keeps one whole beat of room behind the beat in flight,
+and a pause is absorbed only while the lexer is held back by the units behind
+it.
+
+The unit testbench measures both (``make test TEST_ONLY=lex_unit``). With the
+source sending whole beats and pausing every eight beats for 1, 2 or 3 cycles
+of ``tready``, the small build's lexer is never starved on a 2,000-byte
+document, and pauses of 4 cycles starve it one cycle each. With documents of
+40 to 340 bytes sent back to back, the gap from a ``tlast`` beat to the next
+document's first beat is 1.10 cycles on average (3 at most) in the large
+build, against 1.08 between beats inside a document, and 2.54 cycles on
+average (4 at most) in the small build, against 4.00 inside a document. The
+end group and the next document's first group reach the lexer in consecutive
+cycles in both builds.
+
+The tready register is low during reset. The first beat of a document is
+accepted only while ``gx_csr_accepting`` is high. Once a document has started,
+beats are taken until its ``tlast`` whatever ``gx_csr_accepting`` does.
+
+Idle flag
+---------
+
+``gx_ing_idle`` is a register, loaded from the next state of the unit. It is
+high exactly when no beat is in the beat stage, the queue and the end list are
+empty, no document is being dropped, no group is offered to ``gx_lex`` and no
+document has been partly accepted (a first beat taken and its ``tlast`` not
+yet taken). It falls in the cycle after any beat is accepted, and a group
+taken by ``gx_lex`` is inside the lexer in the next cycle, so no document can
+be between the input and the lexer while both units read idle. ``gx_csr``
+uses the flag for ``DRAINED``.
 
 Checks and marks
 ----------------
@@ -94,11 +158,14 @@ When one byte fails more than one check, DOCLEN is reported, then UTF8, then
 CHAR.
 
 A group that contains a failing byte ends at that byte, with ``mark`` set and
-``mark_idx`` pointing at it. The queue is flushed in the following cycles, and
-the rest of the document is read and dropped up to its ``tlast``. One more
-group with ``end`` set and no bytes follows. Its offset is the full document
-length, discarded bytes included, so ``DOC_END`` always carries the length.
-The length counter saturates at 2^25 - 1, which only a document far past
+``mark_idx`` pointing at it. The rest of the document is then dropped up to
+its ``tlast``. While its end is not yet in the end list, every queued byte
+belongs to it, so the queue is flushed and arriving beats are not queued. Once
+its end is in the list, the read pointer jumps to the end's position, so the
+bytes of the next document already queued stay. One more group with ``end``
+set and no bytes follows. Its offset is the full document length from the end
+list, discarded bytes included, so ``DOC_END`` always carries the length. The
+length counter saturates at 2^25 - 1, which only a document far past
 ``DOC_LIMIT`` can reach.
 
 A ``tlast`` inside a multi-byte character is not marked. The lexer reports EOF
@@ -145,11 +212,11 @@ Ports
      - out
      - 3
      - Kept bytes accepted, one cycle after the handshake
-   * - ``gx_ing_in_doc``
+   * - ``gx_ing_idle``
      - out
      - 1
-     - A document has been started at the input and its end group has not
-       yet been taken by ``gx_lex``
+     - The unit holds nothing and no document is partly accepted (see Idle
+       flag)
 
 Verification
 ------------
@@ -157,6 +224,8 @@ Verification
 The unit is tested together with ``gx_lex`` by the testbench in
 ``dv/unit/lex`` (see :doc:`gx_lex`). Its checker ``gx_ing_chk`` asserts the
 group handshake, the group format (count, empty groups only at the end, a mark
-on the last byte), the queue bounds, ``tready`` low in reset and the
-admission rule for the first beat. The testbench also rebuilds each document
-from the groups and compares it with the bytes sent.
+on the last byte), the queue and end list bounds, the idle flag against the
+unit's state in every cycle, ``tready`` low in reset and the admission rule
+for the first beat. The testbench also rebuilds each document from the groups
+and compares it with the bytes sent, and it measures the gap between
+documents sent back to back and the pauses of a paused source (see Pipeline).

@@ -19,8 +19,10 @@ module gx_ing_chk #(
     input logic [    3:0] gx_ing_grp_mark_code,
     input logic [    4:0] gx_ing_wr_ptr_q,
     input logic [    4:0] gx_ing_rd_ptr_q,
+    input logic [    4:0] gx_ing_count_q,
+    input logic [    4:0] gx_ing_avail_q,
+    input logic [    4:0] gx_ing_head_pos,
     input logic [    2:0] gx_ing_ends_cnt_q,
-    input logic           gx_ing_push,
     input logic           gx_ing_pop,
     input logic           gx_ing_beat_valid_s1,
     input logic [    2:0] gx_ing_beat_count_s1,
@@ -34,6 +36,9 @@ module gx_ing_chk #(
   localparam int ENDS = 4;
 
   wire [4:0] gx_ing_cnt_q = gx_ing_wr_ptr_q - gx_ing_rd_ptr_q;
+
+  // A beat is queued unless it belongs to a document being dropped whose end is not known
+  wire gx_ing_push = gx_ing_beat_valid_s1 && !(gx_ing_drop_q && gx_ing_ends_cnt_q == 3'd0);
 
   // Skip the power-up edge, which samples state that no reset edge has cleared yet
   reg started;
@@ -101,6 +106,15 @@ module gx_ing_chk #(
   queue_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) gx_ing_cnt_q <= QUEUE_BYTES);
 
+  // The registered counts follow the pointers and the head end
+  queue_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) gx_ing_count_q == gx_ing_cnt_q);
+
+  queue_head_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !gx_ing_drop_q |-> gx_ing_avail_q == (gx_ing_ends_cnt_q != 0 ?
+                   gx_ing_head_pos - gx_ing_rd_ptr_q : gx_ing_cnt_q));
+
   queue_take_within_count :
   assert property (@(posedge clk) disable iff (!rst_n) 5'(gx_ing_take) <= gx_ing_cnt_q);
 
@@ -145,8 +159,10 @@ bind gx_ing gx_ing_chk #(
     .gx_ing_grp_mark_code  (gx_ing_grp_mark_code),
     .gx_ing_wr_ptr_q       (gx_ing_wr_ptr_q),
     .gx_ing_rd_ptr_q       (gx_ing_rd_ptr_q),
+    .gx_ing_count_q        (gx_ing_cnt_q),
+    .gx_ing_avail_q        (gx_ing_avail_q),
+    .gx_ing_head_pos       (gx_ing_head_pos),
     .gx_ing_ends_cnt_q     (gx_ing_ends_cnt_q),
-    .gx_ing_push           (gx_ing_push),
     .gx_ing_pop            (gx_ing_pop),
     .gx_ing_beat_valid_s1  (gx_ing_beat_valid_s1),
     .gx_ing_beat_count_s1  (gx_ing_beat_count_s1),
