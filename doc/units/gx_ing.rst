@@ -28,7 +28,7 @@ Pipeline
    * - End list
      - ``gx_ing_ends_*_q`` (four entries)
      - One entry for each document whose ``tlast`` beat has been queued: the
-       write pointer after its last byte and its length
+       write pointer after its last byte
    * - Group
      - ``gx_ing_grp_*``
      - The next group, marked at its first failing byte, held until
@@ -44,7 +44,11 @@ from the read pointer to the head entry of the end list, or the whole queue
 while the end list is empty. The take count and the conditions "a full group
 is waiting" and "the last group is waiting" are kept in registers, so the pop
 decision, which fans out to the whole group register, starts two gates from a
-flop. The byte queue is a 16-byte register file, so the unit has no memories.
+flop. Their next values are computed from registered byte counts rather than
+from the read pointer, which drives the read mux, and they take a last group
+as the document's end even when it is marked, because the drop that a mark
+starts ignores them. The byte queue is a 16-byte register file, so the unit
+has no memories.
 
 The end list decouples the input from the group side, so the first beat of
 the next document is taken as soon as the queue has room, and its groups
@@ -163,10 +167,13 @@ its ``tlast``. While its end is not yet in the end list, every queued byte
 belongs to it, so the queue is flushed and arriving beats are not queued. Once
 its end is in the list, the read pointer jumps to the end's position, so the
 bytes of the next document already queued stay. One more group with ``end``
-set and no bytes follows. Its offset is the full document length from the end
-list, discarded bytes included, so ``DOC_END`` always carries the length. The
-length counter saturates at 2^25 - 1, which only a document far past
-``DOC_LIMIT`` can reach.
+set and no bytes follows. Its offset is the full document length, discarded
+bytes included, so ``DOC_END`` always carries the length. When the document's
+end was known at the mark, every byte after the mark is still queued, and the
+length is the offset of the marked group plus the document's queued bytes.
+Otherwise the document is the one at the input, and the length comes from the
+input-side length counter with its ``tlast`` beat. That counter saturates at
+2^25 - 1, which only a document far past ``DOC_LIMIT`` can reach.
 
 A ``tlast`` inside a multi-byte character is not marked. The lexer reports EOF
 at the document length, or ROOT earlier when the character lies after the
@@ -175,11 +182,34 @@ root element.
 Timing
 ------
 
-Synthesized alone with the project's synthesis effort, the ASAP7 RVT
-slow-corner libraries, a 2,083 ps clock and 60 ps of clock uncertainty (no
-input or output delay, before placement), the unit meets timing with 216 ps of
-slack in the large build (2,043 cells) and 116 ps in the small build (1,708
-cells).
+The synthesis script of ``make synth``, run with the top ``gx_ing`` and the
+block's constraints (480 MHz, 60 ps of clock uncertainty and 420 ps of input
+and output delay on every port), gives these figures at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Slack, estimate of layout
+     - Worst slack before repair
+   * - Large
+     - 2,259
+     - +77.1 ps
+     - -77.5 ps
+   * - Small
+     - 1,975
+     - +27.0 ps
+     - -152.4 ps
+
+The worst estimated paths start at ``gx_lex_grp_ready`` and end at
+``gx_ing_tready_q`` (large) and ``gx_ing_off_q`` (small). Before repair the
+worst paths run from ``gx_lex_grp_ready`` to ``gx_ing_last_group`` (large) and
+from ``gx_csr_doc_limit`` through the 25-bit room subtracter (small). Inside
+the block all of these inputs come from flops, so the 420 ps of input delay
+makes them pessimistic. Before the back-to-back change the same run gave
++246.1 ps estimated and +134.5 ps before repair in the large build, and
++47.2 ps and -97.2 ps in the small build. The unit was not laid out again.
 
 Ports
 -----

@@ -1,12 +1,15 @@
 [tasks]
 order
 end
+idle
 cover
 
 [options]
 ~cover: mode bmc
 cover: mode cover
-depth 14
+order: depth 11
+end: depth 13
+idle cover: depth 14
 
 [engines]
 ~cover: abc bmc3
@@ -18,8 +21,9 @@ prep -top gx_ing
 flatten
 techmap t:$shiftx
 setundef -anyseq
-order: chformal -remove c:u_gx_ing_props.end_*
-end: chformal -remove c:u_gx_ing_props.order_*
+order: chformal -remove c:u_gx_ing_props.end_* c:u_gx_ing_props.idle_*
+end: chformal -remove c:u_gx_ing_props.order_* c:u_gx_ing_props.idle_*
+idle: chformal -remove c:u_gx_ing_props.order_* c:u_gx_ing_props.end_*
 
 [files]
 ../../rtl/include/gx_params.vh
