@@ -150,7 +150,8 @@ module gx_ing (
 
   // Read the head document end
   wire gx_ing_head_known = gx_ing_ends_cnt_q != {ENDS_CNT_W{1'b0}};
-  wire [QUEUE_PTR_W-1:0] gx_ing_head_pos = gx_ing_ends_pos_q[QUEUE_PTR_W*gx_ing_ends_rd_q+:QUEUE_PTR_W];
+  wire [QUEUE_PTR_W-1:0] gx_ing_head_pos =
+      gx_ing_ends_pos_q[QUEUE_PTR_W*gx_ing_ends_rd_q+:QUEUE_PTR_W];
 
   // Read the queue head
   reg     [      8*GX_W-1:0] gx_ing_head;
@@ -425,7 +426,9 @@ module gx_ing (
   // Admit beats while the queue and the end list have room for one more beat in flight
   wire [QUEUE_PTR_W-1:0] gx_ing_inflight = gx_ing_accept ? {2'b00, gx_ing_keep_count} :
                                            {QUEUE_PTR_W{1'b0}};
-  wire [ENDS_CNT_W-1:0] gx_ing_ends_inflight = {{ENDS_CNT_W - 1{1'b0}}, gx_ing_accept & s_axis_tlast};
+  wire [ENDS_CNT_W-1:0] gx_ing_ends_inflight = {
+    {ENDS_CNT_W - 1{1'b0}}, gx_ing_accept & s_axis_tlast
+  };
   wire gx_ing_tready_next = (gx_ing_cnt_next + gx_ing_inflight <= QUEUE_READY_MAX) &&
                             (gx_ing_ends_cnt_next + gx_ing_ends_inflight <= ENDS_READY_MAX);
   wire gx_ing_drop_next = !gx_ing_doc_done & (gx_ing_drop_q | gx_ing_mark_now);

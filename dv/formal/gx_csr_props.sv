@@ -143,7 +143,8 @@ module gx_csr_props (
   assign closed = !gx_csr_accepting && !gx_csr_accepting_d;
   always @(posedge clk) begin
     was_drained <= rst_n && gx_csr_drained_q;
-    was_quiet   <= rst_n && all_idle && closed && (gx_csr_ready_q || (gx_stk_ready && gx_res_ready));
+    was_quiet   <= rst_n && all_idle && closed &&
+                   (gx_csr_ready_q || (gx_stk_ready && gx_res_ready));
   end
 
   drained_rises_when_idle :

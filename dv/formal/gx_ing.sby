@@ -9,7 +9,8 @@ cover
 cover: mode cover
 order: depth 11
 end: depth 13
-idle cover: depth 14
+idle: depth 14
+cover: depth 14
 
 [engines]
 ~cover: abc bmc3

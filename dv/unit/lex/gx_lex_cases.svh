@@ -396,9 +396,11 @@ task automatic run_back_to_back(int count);
   run_cases(cases);
   measure = 0;
   empty_last_pct = 25;
-  $display("back to back: %0d boundaries, gap from tlast to the next first beat %0.2f cycles on average and %0d at most",
-           boundary_gaps, real'(boundary_gap_sum) / real'(boundary_gaps), boundary_gap_max);
-  $display("back to back: beat spacing inside a document %0.2f cycles on average and %0d at most, group gap at the lexer %0d at most",
+  $display({"back to back: %0d boundaries, gap from tlast to the next first beat ",
+            "%0.2f cycles on average and %0d at most"}, boundary_gaps,
+           real'(boundary_gap_sum) / real'(boundary_gaps), boundary_gap_max);
+  $display({"back to back: beat spacing inside a document %0.2f cycles on average and ",
+            "%0d at most, group gap at the lexer %0d at most"},
            real'(inner_gap_sum) / real'(inner_gaps), inner_gap_max, group_gap_max);
   $display("back to back: %0d bytes in %0d cycles, %0.2f bytes a cycle", bytes_total - start_bytes,
            cycle - start_cycle, real'(bytes_total - start_bytes) / real'(cycle - start_cycle));
@@ -470,8 +472,8 @@ task automatic run_paused(int pause, bit absorbed);
   s_axis_tvalid <= 0;
   wait_done();
   measure = 0;
-  $display("paused source: pauses of %0d cycles every 8 beats, %0d bytes in %0d cycles, lexer starved %0d cycles",
-           pause, doc.size(), cycle - start_cycle, starved);
+  $display({"paused source: pauses of %0d cycles every 8 beats, %0d bytes in %0d cycles, ",
+            "lexer starved %0d cycles"}, pause, doc.size(), cycle - start_cycle, starved);
   if (absorbed && starved != 0) begin
     fail($sformatf("paused source: a pause of %0d cycles starved the lexer %0d cycles", pause,
                    starved));

@@ -354,7 +354,9 @@ module tb_lex;
       if (measure && !in_doc_tb && last_tlast_cycle >= 0) begin
         boundary_gaps++;
         boundary_gap_sum += cycle - last_tlast_cycle;
-        if (cycle - last_tlast_cycle > boundary_gap_max) boundary_gap_max = cycle - last_tlast_cycle;
+        if (cycle - last_tlast_cycle > boundary_gap_max) begin
+          boundary_gap_max = cycle - last_tlast_cycle;
+        end
       end else if (measure && in_doc_tb && last_beat_cycle >= 0) begin
         inner_gaps++;
         inner_gap_sum += cycle - last_beat_cycle;
