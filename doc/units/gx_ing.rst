@@ -93,12 +93,13 @@ in the small build, so the end group reaches the lexer up to nine cycles after
 the ``tlast`` beat is accepted (five queued bytes and four of the beat). The
 worst latency of the payment test in the small build is 48 cycles with this
 limit, exactly the 48-cycle target, against 45 with the former limit of two
-bytes (``make test TEST_ONLY=top_payment_small``). Lowering ``PAUSE_CYCLES`` to 2
-gives one cycle of latency back and absorbs pauses of two cycles. In the large build the input cannot run ahead of a
-lexer that takes four bytes a cycle, so no queue depth makes up a pause there.
-The fill limit of 12 keeps one whole beat of room behind the beat in flight,
-and a pause is absorbed only while the lexer is held back by the units behind
-it.
+bytes (``make test TEST_ONLY=top_payment_small``). Lowering ``PAUSE_CYCLES``
+to 2 gives one cycle of latency back and absorbs pauses of two cycles.
+
+In the large build the input cannot run ahead of a lexer that takes four bytes
+a cycle, so no queue depth makes up a pause there. The fill limit of 12 keeps
+one whole beat of room behind the beat in flight, and a pause is absorbed only
+while the lexer is held back by the units behind it.
 
 The unit testbench measures both (``make test TEST_ONLY=lex_unit``). With the
 source sending whole beats and pausing every eight beats for 1, 2 or 3 cycles

@@ -7,8 +7,8 @@ cover
 [options]
 ~cover: mode bmc
 cover: mode cover
-order: depth 11
-end: depth 13
+order: depth 12
+end: depth 14
 idle: depth 14
 cover: depth 14
 
