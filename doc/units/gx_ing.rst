@@ -105,12 +105,16 @@ The unit testbench measures both (``make test TEST_ONLY=lex_unit``). With the
 source sending whole beats and pausing every eight beats for 1, 2 or 3 cycles
 of ``tready``, the small build's lexer is never starved on a 2,000-byte
 document, and pauses of 4 cycles starve it one cycle each. With documents of
-40 to 340 bytes sent back to back, the gap from a ``tlast`` beat to the next
-document's first beat is 1.10 cycles on average (3 at most) in the large
-build, against 1.08 between beats inside a document, and 2.54 cycles on
-average (4 at most) in the small build, against 4.00 inside a document. The
-end group and the next document's first group reach the lexer in consecutive
-cycles in both builds.
+40 to 340 bytes sent back to back from a source that never pauses, the gap
+from a ``tlast`` beat to the next document's first beat is 1.00 cycles on
+average (1 at most) in the large build, against 1.07 between beats inside a
+document, and 2.36 cycles on average (4 at most) in the small build, against
+4.00 inside a document. In neither build is there a cycle in which the lexer
+is ready, the next document's first beat has been taken long enough to reach
+the group register, and no group is offered. With marked documents sent back
+to back, the drop of a marked document met the next document already queued
+in 46 cycles (large) and 12 cycles (small), and every document still matched
+the model.
 
 The tready register is low during reset. The first beat of a document is
 accepted only while ``gx_csr_accepting`` is high. Once a document has started,

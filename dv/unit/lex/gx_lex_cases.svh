@@ -381,6 +381,7 @@ task automatic run_back_to_back(int count);
     cases.push_back(mk($sformatf("back to back %0d", k), {t, "</Document>"}));
   end
   boundary_gaps = 0;
+  boundary_stalls = 0;
   boundary_gap_sum = 0;
   boundary_gap_max = 0;
   inner_gaps = 0;
@@ -396,12 +397,14 @@ task automatic run_back_to_back(int count);
   run_cases(cases);
   measure = 0;
   empty_last_pct = 25;
-  $display({"back to back: %0d boundaries, gap from tlast to the next first beat ",
-            "%0.2f cycles on average and %0d at most"}, boundary_gaps,
-           real'(boundary_gap_sum) / real'(boundary_gaps), boundary_gap_max);
-  $display({"back to back: beat spacing inside a document %0.2f cycles on average and ",
-            "%0d at most, group gap at the lexer %0d at most"},
-           real'(inner_gap_sum) / real'(inner_gaps), inner_gap_max, group_gap_max);
+  $display("back to back: %0d boundaries, gap from tlast to the next first beat %0.2f cycles",
+           boundary_gaps, real'(boundary_gap_sum) / real'(boundary_gaps));
+  $display("back to back: on average and %0d at most, beat spacing inside a document %0.2f",
+           boundary_gap_max, real'(inner_gap_sum) / real'(inner_gaps));
+  $display("back to back: on average and %0d at most, group gap at the lexer %0d at most",
+           inner_gap_max, group_gap_max);
+  $display("back to back: %0d cycles with the lexer ready and a queued next document held back",
+           boundary_stalls);
   $display("back to back: %0d bytes in %0d cycles, %0.2f bytes a cycle", bytes_total - start_bytes,
            cycle - start_cycle, real'(bytes_total - start_bytes) / real'(cycle - start_cycle));
   if (boundary_gaps != count - 1) begin
@@ -409,8 +412,43 @@ task automatic run_back_to_back(int count);
   end else if (boundary_gap_max > inner_gap_max) begin
     fail($sformatf("back to back: boundary gap %0d cycles, beat spacing %0d", boundary_gap_max,
                    inner_gap_max));
-  end else if (group_gap_max != 1) begin
-    fail($sformatf("back to back: group gap %0d cycles at a document boundary", group_gap_max));
+  end else if (boundary_stalls != 0) begin
+    fail($sformatf("back to back: %0d cycles lost at document boundaries", boundary_stalls));
+  end else begin
+    passed++;
+  end
+endtask
+
+// Send short documents back to back, every other one with a control byte or a stray
+// continuation byte near its end that the ingress marks, so that the rest of a marked document
+// is dropped while the next one is already queued. Each document is compared with the model,
+// so a mark, offset or length that leaked from one document into the next fails it.
+task automatic run_marked_back_to_back(int count);
+  gx_case_t cases[$];
+  int seen = drop_next_queued;
+  hole_pct = 0;
+  idle_pct = 0;
+  ready_pct = 100;
+  credit_delay_max = 4;
+  empty_last_pct = 0;
+  for (int k = 0; k < count; k++) begin
+    string t = "<r>";
+    int size = 8 + $urandom_range(40);
+    while (t.len() < size) t = {t, "<e a='v'>x</e>"};
+    t = {t, "</r>"};
+    if (k % 2 == 0) begin
+      int at = t.len() - 1 - $urandom_range(7);
+      if (k % 4 == 0) t = {t.substr(0, at - 1), string'(8'h01), t.substr(at, t.len() - 1)};
+      else t = {t.substr(0, at - 1), string'(8'h80), t.substr(at, t.len() - 1)};
+    end
+    cases.push_back(mk($sformatf("marked back to back %0d", k), t));
+  end
+  run_cases(cases);
+  empty_last_pct = 25;
+  $display("marked back to back: %0d cycles of dropping with the next document queued",
+           drop_next_queued - seen);
+  if (drop_next_queued == seen) begin
+    fail("marked back to back: no drop met a queued next document");
   end else begin
     passed++;
   end
@@ -472,8 +510,9 @@ task automatic run_paused(int pause, bit absorbed);
   s_axis_tvalid <= 0;
   wait_done();
   measure = 0;
-  $display({"paused source: pauses of %0d cycles every 8 beats, %0d bytes in %0d cycles, ",
-            "lexer starved %0d cycles"}, pause, doc.size(), cycle - start_cycle, starved);
+  $display("paused source: pauses of %0d cycles every 8 beats, %0d bytes in %0d cycles", pause,
+           doc.size(), cycle - start_cycle);
+  $display("paused source: lexer starved %0d cycles", starved);
   if (absorbed && starved != 0) begin
     fail($sformatf("paused source: a pause of %0d cycles starved the lexer %0d cycles", pause,
                    starved));
@@ -563,6 +602,10 @@ task automatic run_all();
 
   $display("phase: documents back to back");
   run_back_to_back(40);
+  $display("  %0d passed, %0d failed so far", passed, failed);
+
+  $display("phase: marked documents back to back");
+  run_marked_back_to_back(60);
   $display("  %0d passed, %0d failed so far", passed, failed);
 
   // The large build's input cannot run ahead of a lexer at four bytes a cycle, so only the

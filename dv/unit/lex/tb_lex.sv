@@ -348,8 +348,13 @@ module tb_lex;
   int last_end_group_cycle = -1;
   int group_gap_max = 0;
   int starved = 0;
+  int boundary_stalls = 0;
+  int first_beat_cycles[$];
   bit grp_open = 0;
   always @(posedge clk) begin
+    if (rst_n && s_axis_tvalid && s_axis_tready && !in_doc_tb) begin
+      first_beat_cycles.push_back(cycle);
+    end
     if (rst_n && s_axis_tvalid && s_axis_tready) begin
       if (measure && !in_doc_tb && last_tlast_cycle >= 0) begin
         boundary_gaps++;
@@ -370,10 +375,25 @@ module tb_lex;
           cycle - last_end_group_cycle > group_gap_max) begin
         group_gap_max = cycle - last_end_group_cycle;
       end
+      if (!grp_open && first_beat_cycles.size() > 0) void'(first_beat_cycles.pop_front());
       grp_open = !gx_ing_grp_end;
       if (gx_ing_grp_end) last_end_group_cycle = cycle;
     end else if (rst_n && measure && grp_open && gx_lex_grp_ready && !gx_ing_grp_valid) begin
       starved++;
+    end else if (rst_n && measure && !grp_open && gx_lex_grp_ready && !gx_ing_grp_valid &&
+                 first_beat_cycles.size() > 0 && cycle - first_beat_cycles[0] >= 3) begin
+      // A beat reaches the group register three cycles after it is taken at the earliest
+      boundary_stalls++;
+    end
+  end
+
+  // Count the cycles in which a marked document is dropped while the next document already
+  // waits behind its end in the ingress queue
+  int drop_next_queued = 0;
+  always @(posedge clk) begin
+    if (rst_n && u_ing.gx_ing_drop_q && u_ing.gx_ing_ends_cnt_q != 0 &&
+        u_ing.gx_ing_wr_ptr_q != u_ing.gx_ing_head_pos) begin
+      drop_next_queued <= drop_next_queued + 1;
     end
   end
 
