@@ -518,10 +518,10 @@ the same cycle. ``ACCEPTING`` is set while
 while the block is not accepting, no document has been partly accepted, and
 no document or result is inside the block, including a result packet not yet
 fully transferred. It is set without a settle time, one cycle after the block
-has become empty with the input closed. When nothing is inside the block and
-no document is partly accepted, a read of ``STATUS`` issued after the write
-response of a ``CTRL`` write that sets ``DRAIN`` or clears ``ENABLE`` returns
-``DRAINED`` set.
+has become empty with the input closed. When nothing is inside the block, no
+document is partly accepted and the source offers no beat, a read of
+``STATUS`` issued after the write response of a ``CTRL`` write that sets
+``DRAIN`` or clears ``ENABLE`` returns ``DRAINED`` set.
 
 Drain and table updates
 ~~~~~~~~~~~~~~~~~~~~~~~

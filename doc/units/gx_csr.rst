@@ -162,8 +162,8 @@ while the signal is low.
 (``gx_ing_idle`` to ``gx_res_idle``) are high. There is no settle time, so
 ``DRAINED`` rises with ``READY`` after a reset, and two cycles after a
 ``CTRL`` write that stops the input is served when nothing is inside the
-block. A read of ``STATUS`` issued after that write's response therefore
-returns ``DRAINED`` set.
+block and no beat arrives in the last accepting cycle. A read of ``STATUS``
+issued after that write's response therefore returns ``DRAINED`` set.
 
 Once set, ``DRAINED`` is cleared only when the input opens, in the cycle after
 ``gx_csr_accepting`` or its next value is seen high or ``gx_ing_idle`` is seen
@@ -302,8 +302,8 @@ before ``READY``, one request at a time, the table request held with stable
 fields until an ack, one ack at a time, an ack answered with OKAY, the drain
 rules, the range of ``DOC_LIMIT`` and the clear winning over an event. The drain
 rules are that ``DRAINED`` is set only the cycle after every idle flag was high
-with the input closed, that it is then set without delay, and that the input
-is closed while it is set. It also
+with the input closed, that it is then set without delay, that it is set
+together with ``READY``, and that the input is closed while it is set. It also
 checks that ``gx_stk_ready`` and ``gx_res_ready`` stay high once both are set,
 because ``READY`` never falls.
 

@@ -119,6 +119,10 @@ module gx_csr_chk #(
                    drained)
   else $error("gx_csr_chk: DRAINED not set the cycle after every unit was idle");
 
+  csr_drained_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(gx_csr_ready_q) |-> drained)
+  else $error("gx_csr_chk: READY set without DRAINED");
+
   csr_doc_limit_range :
   assert property (@(posedge clk) disable iff (!rst_n) limit_in_range)
   else $error("gx_csr_chk: DOC_LIMIT out of range");
