@@ -71,17 +71,21 @@ macros.
      - 2,048 x 275
      - 1RW
    * - gx_nfa
-     - state headers, two banks
-     - 2 x 8,192 x 51
+     - state headers, eight banks
+     - 8 x 2,048 x 51
      - 1RW each
    * - gx_nfa
-     - transition buckets, two banks
-     - 2 x 8,192 x 293
+     - transition buckets, eight banks
+     - 8 x 2,048 x 293
      - 1RW each
    * - gx_stk
-     - state list and dedup table
-     - see the unit
+     - state list (words of eight states)
+     - 1,281 x 120
      - 1R1W
+   * - gx_stk
+     - dedup table, eight banks
+     - 8 x 2,048 x 17
+     - 1R1W each
    * - gx_res
      - accept map, query list
      - 4,096 x 32, 4,096 x 70
@@ -370,16 +374,20 @@ Performance budgets
      - How it is met
    * - Throughput, large build, 4,096 queries
      - at least 2.5 input bytes a cycle
-     - lexer at four bytes a cycle, two NFA lanes, overlapped sibling steps
+     - lexer at four bytes a cycle, eight NFA lanes with per-lane issue
+       queues, a collector of eight targets a cycle, eight dedup banks and
+       overlapped steps
    * - Throughput, small build, 512 queries
      - at least 0.9 input bytes a cycle
      - one byte a cycle, one lane
    * - Latency
      - result header within 48 cycles of a document's last byte
-     - short end-tag path, issue from a parent's segment while it is written,
-       and work credits that bound the start tags queued ahead of the end
+     - short end-tag path, a first child launched once its parent's last
+       target has left the collector and fed from the stack's forwarding
+       buffer, and work credits that bound the start tags queued ahead of the
+       end
    * - Progress
      - each start tag's step within its active-state count plus 16 cycles
-     - lanes steered by the state's low bit to their own header and
+     - lanes steered by the state's low bits to their own header and
        transition banks, one probe per state and symbol with the predicates
        compared in parallel, and a pipeline of at most 16 cycles

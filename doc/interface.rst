@@ -23,6 +23,9 @@ Two builds share one RTL source. The define ``GX_BUILD_LARGE`` or
    * - NFA states
      - 16,384
      - 2,048
+   * - NFA lanes (``BUILD`` bits 15:8)
+     - 8
+     - 1
    * - NFA banks
      - 8
      - 2

@@ -73,7 +73,7 @@ module gx_ing (
   // A byte queued past that only delays the document end, which the small build's lexer
   // pays at one cycle a byte. The limit plus one beat must fit the queue.
   localparam READY_LOOP = 2;
-  localparam PAUSE_CYCLES = (GX_W > 1) ? 1 : 3;
+  localparam PAUSE_CYCLES = (GX_W > 1) ? 1 : 2;
   localparam [QUEUE_PTR_W-1:0] QUEUE_READY_MAX = GX_W * (READY_LOOP + PAUSE_CYCLES);
 
   // Register the beat

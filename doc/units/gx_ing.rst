@@ -76,25 +76,25 @@ must still fit the 16-byte queue.
      - 16
      - none at four bytes a cycle, see below
    * - Small
-     - 5 bytes (``1 * (2 + 3)``)
-     - 9
-     - 3 cycles
+     - 4 bytes (``1 * (2 + 2)``)
+     - 8
+     - 2 cycles
 
 A pause is counted in cycles in which ``tready`` is high and the source offers
 no beat. In the small build a source that sends whole beats whenever
-``tready`` is high gets one beat every four cycles, and a pause of up to three
-cycles leaves the lexer busy, because the queue holds five bytes when
+``tready`` is high gets one beat every four cycles, and a pause of up to two
+cycles leaves the lexer busy, because the queue holds four bytes when
 ``tready`` rises and the next beat reaches the group register two cycles after
 it is taken. The queue refills after a pause because it takes a beat (four
-bytes) a cycle while it has room. Each pause cycle beyond three costs the
-lexer one cycle. The price of the deeper queue is latency, because every byte
-queued ahead of a document's last beat is one more cycle before its end group
-in the small build, so the end group reaches the lexer up to nine cycles after
-the ``tlast`` beat is accepted (five queued bytes and four of the beat). The
-worst latency of the payment test in the small build is 48 cycles with this
-limit, exactly the 48-cycle target, against 45 with the former limit of two
-bytes (``make test TEST_ONLY=top_payment_small``). Lowering ``PAUSE_CYCLES``
-to 2 gives one cycle of latency back and absorbs pauses of two cycles.
+bytes) a cycle while it has room. Each pause cycle beyond two costs the lexer
+one cycle. The price of a deeper queue is latency, because every byte queued
+ahead of a document's last beat is one more cycle before its end group in the
+small build, so the end group reaches the lexer up to eight cycles after the
+``tlast`` beat is accepted (four queued bytes and four of the beat). With a
+fill limit of five bytes (a three-cycle pause) the worst latency of the
+payment test in the small build was 49 cycles against the 48-cycle target, and
+with four bytes it is 47 (``make test TEST_ONLY=top_payment_small``), so the
+small build absorbs pauses of two cycles.
 
 In the large build the input cannot run ahead of a lexer that takes four bytes
 a cycle, so no queue depth makes up a pause there. The fill limit of 12 keeps
@@ -102,9 +102,10 @@ one whole beat of room behind the beat in flight, and a pause is absorbed only
 while the lexer is held back by the units behind it.
 
 The unit testbench measures both (``make test TEST_ONLY=lex_unit``). With the
-source sending whole beats and pausing every eight beats for 1, 2 or 3 cycles
+source sending whole beats and pausing every eight beats for 1 or 2 cycles
 of ``tready``, the small build's lexer is never starved on a 2,000-byte
-document, and pauses of 4 cycles starve it one cycle each. With documents of
+document, and longer pauses starve it about one cycle for each cycle beyond
+two. With documents of
 40 to 340 bytes sent back to back from a source that never pauses, the gap
 from a ``tlast`` beat to the next document's first beat is 1.00 cycles on
 average (1 at most) in the large build, against 1.07 between beats inside a

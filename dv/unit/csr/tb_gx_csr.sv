@@ -18,16 +18,18 @@ module tb_gx_csr;
   localparam int PRED_BUCKETS = 64;
   localparam int DEPTH = 64;
   localparam int ACTIVE = 1024;
-  localparam int TABLE_SIZE[12] = '{256, 256, 2048, 64, 64, 256, 1024, 1024, 1024, 1024, 512, 512};
+  localparam int NFA_BANKS = 2;
+  localparam int TABLE_SIZE[12] = '{256, 256, 2048, 64, 64, 256, 2048, 0, 2048, 0, 512, 512};
   localparam int ENTRY_W[12] = '{160, 160, 64, 100, 100, 272, 42, 42, 233, 233, 29, 70};
 `else
   localparam bit SMALL = 1'b0;
   localparam int STATE_W = 14;
   localparam int BYTES_PER_CYCLE = 4;
-  localparam int LANES = 2;
+  localparam int LANES = 8;
+  localparam int NFA_BANKS = 8;
   localparam int QUERIES = 4096;
   localparam int STATES = 16384;
-  localparam int TRANS_BUCKETS = 8192;
+  localparam int TRANS_BUCKETS = 2048;
   localparam int SYMS = 8192;
   localparam int NAME_BUCKETS = 2048;
   localparam int NAME_STORE = 16384;
@@ -42,10 +44,10 @@ module tb_gx_csr;
       512,
       512,
       2048,
-      8192,
-      8192,
-      8192,
-      8192,
+      16384,
+      0,
+      16384,
+      0,
       4096,
       4096
   };
@@ -544,7 +546,6 @@ module tb_gx_csr;
   task automatic test_reset_values();
     logic [11:0] unused[] = '{
         12'h00C,
-        12'h03C,
         12'h054,
         12'h07C,
         12'h08C,
@@ -573,6 +574,7 @@ module tb_gx_csr;
     rd(12'h030, DEPTH, "CAP_DEPTH");
     rd(12'h034, ACTIVE, "CAP_ACTIVE");
     rd(12'h038, 64, "CHAIN_LIMIT");
+    rd(12'h03C, NFA_BANKS, "CAP_NFA_BANKS");
     rd(A_CTRL, 0, "CTRL");
     wait_drained("after reset");
     rd(A_STATUS, 32'h3, "STATUS after reset");
@@ -592,7 +594,7 @@ module tb_gx_csr;
   // Register access
   task automatic test_access();
     logic [511:0] value = random_entry();
-    logic [11:0] read_only[] = '{A_ID, A_VERSION, A_BUILD, A_STATUS, 12'h010, 12'h038};
+    logic [11:0] read_only[] = '{A_ID, A_VERSION, A_BUILD, A_STATUS, 12'h010, 12'h038, 12'h03C};
     $display("csr: register access");
     foreach (read_only[i]) wr(read_only[i], 32'hFFFF_FFFF, OKAY, "read-only write");
     rd(A_ID, 32'h47585046, "ID after a write");
@@ -715,6 +717,8 @@ module tb_gx_csr;
     $display("csr: table write and read round trip");
     wait_drained("before table accesses");
     for (int sel = 0; sel < 12; sel++) begin
+      // Skip the retired selects 7 and 9, which hold no table
+      if (TABLE_SIZE[sel] == 0) continue;
       for (int pass = 0; pass < 2; pass++) begin
         value = random_entry();
         addr  = pass == 0 ? TABLE_SIZE[sel] - 1 : $urandom_range(TABLE_SIZE[sel] - 1, 0);
@@ -1006,7 +1010,7 @@ module tb_gx_csr;
     $display("csr: reset during a table access");
     wait_drained("before a reset");
     wr(A_CTRL, 32'h2, OKAY, "set drain before reset");
-    wr(A_TBL_SEL, 32'd9, OKAY, "select");
+    wr(A_TBL_SEL, 32'd8, OKAY, "select");
     stub_min_latency = 15;
     stub_max_latency = 20;
     fork

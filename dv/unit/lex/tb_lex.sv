@@ -8,8 +8,8 @@ module tb_lex;
   localparam int DOC_MAX = 16777216;
 
   // Fill limit of the ingress queue and the source pause it absorbs, from the unit document
-  localparam int ING_FILL = (GX_W == 4) ? 12 : 5;
-  localparam int ING_PAUSE = 3;
+  localparam int ING_FILL = (GX_W == 4) ? 12 : 4;
+  localparam int ING_PAUSE = 2;
 
   // Document under test with its hand-derived result (status -1: take the model's)
   typedef struct {

@@ -814,7 +814,7 @@ module tb_gx_prd;
       end
       // Leave another unit's select unanswered
       gx_csr_tbl_req <= 1'b1;
-      gx_csr_tbl_sel <= GX_TBL_NFA_HDR0;
+      gx_csr_tbl_sel <= GX_TBL_NFA_HDR;
       gx_csr_tbl_we  <= 1'b0;
       repeat (10) begin
         @(posedge clk);

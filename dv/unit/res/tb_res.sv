@@ -239,7 +239,7 @@ module tb_res;
     #1;
     tbl_req  = 1;
     tbl_we   = 0;
-    tbl_sel  = GX_TBL_NFA_HDR0;
+    tbl_sel  = GX_TBL_NFA_HDR;
     tbl_addr = '0;
     repeat (12) begin
       @(negedge clk);
