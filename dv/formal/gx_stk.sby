@@ -1,29 +1,38 @@
 [tasks]
-reset
-once
-append
-ovf
-read
+reset two
+once two dedup
+append two fill
+ovf two capacity
+read six reader
+cover six
+once4 four dedup
+append4 four fill
+ovf4 four capacity
 
 [options]
-mode prove
+~cover: mode prove
+cover: mode cover
+cover: depth 30
 
 [engines]
-abc pdr
+~cover: abc pdr
+cover: smtbmc yices
 
 [script]
-read_slang -DGX_BUILD_SMALL -I. -G GEN_W=3 -G STATE_BITS=2 -G DEPTH_MAX=2 -G ACTIVE_MAX=4 -G WORD_SLOTS=2 -G DEDUP_BANKS=2 -G FWD_WORDS=2 gx_ram_1r1w.v gx_stk_list.v gx_stk.v gx_stk_props.sv --top gx_stk
+two: read_slang -DGX_BUILD_SMALL -I. -G GEN_W=3 -G STATE_BITS=2 -G DEPTH_MAX=2 -G ACTIVE_MAX=4 -G WORD_SLOTS=2 -G DEDUP_BANKS=2 -G FWD_WORDS=2 gx_ram_1r1w.v gx_stk_list.v gx_stk.v gx_stk_props.sv --top gx_stk
+six: read_slang -DGX_BUILD_SMALL -I. -G GEN_W=3 -G STATE_BITS=2 -G DEPTH_MAX=2 -G ACTIVE_MAX=6 -G WORD_SLOTS=2 -G DEDUP_BANKS=2 -G FWD_WORDS=2 gx_ram_1r1w.v gx_stk_list.v gx_stk.v gx_stk_props.sv --top gx_stk
+four: read_slang -DGX_BUILD_SMALL -I. -G GEN_W=3 -G STATE_BITS=2 -G DEPTH_MAX=2 -G ACTIVE_MAX=8 -G WORD_SLOTS=4 -G DEDUP_BANKS=2 -G FWD_WORDS=2 gx_ram_1r1w.v gx_stk_list.v gx_stk.v gx_stk_props.sv --top gx_stk
 prep -top gx_stk
 flatten
 setundef -anyseq
 reset: chformal -remove c:u_gx_stk_props.once_* c:u_gx_stk_props.append_* c:u_gx_stk_props.ovf_* c:u_gx_stk_props.read_*
-once: chformal -remove c:u_gx_stk_props.rdenv_* c:u_gx_stk_props.reset_* c:u_gx_stk_props.append_* c:u_gx_stk_props.ovf_* c:u_gx_stk_props.read_*
-append: chformal -remove c:u_gx_stk_props.rdenv_* c:u_gx_stk_props.witenv_* c:u_gx_stk_props.reset_* c:u_gx_stk_props.once_* c:u_gx_stk_props.ovf_* c:u_gx_stk_props.read_*
-ovf: chformal -remove c:u_gx_stk_props.rdenv_* c:u_gx_stk_props.witenv_* c:u_gx_stk_props.reset_* c:u_gx_stk_props.once_* c:u_gx_stk_props.append_* c:u_gx_stk_props.read_*
-read: chformal -remove c:u_gx_stk_props.witenv_* c:u_gx_stk_props.reset_* c:u_gx_stk_props.once_* c:u_gx_stk_props.append_* c:u_gx_stk_props.ovf_*
-append: cutpoint w:*u_dd.rdata
-ovf: cutpoint w:*u_dd.rdata
-read: cutpoint w:*u_dd.rdata
+dedup: chformal -remove c:u_gx_stk_props.rdenv_* c:u_gx_stk_props.reset_* c:u_gx_stk_props.append_* c:u_gx_stk_props.ovf_* c:u_gx_stk_props.read_*
+fill: chformal -remove c:u_gx_stk_props.rdenv_* c:u_gx_stk_props.witenv_* c:u_gx_stk_props.reset_* c:u_gx_stk_props.once_* c:u_gx_stk_props.ovf_* c:u_gx_stk_props.read_*
+capacity: chformal -remove c:u_gx_stk_props.rdenv_* c:u_gx_stk_props.witenv_* c:u_gx_stk_props.reset_* c:u_gx_stk_props.once_* c:u_gx_stk_props.append_* c:u_gx_stk_props.read_*
+reader: chformal -remove c:u_gx_stk_props.witenv_* c:u_gx_stk_props.reset_* c:u_gx_stk_props.once_* c:u_gx_stk_props.append_* c:u_gx_stk_props.ovf_*
+fill: cutpoint w:*u_dd.rdata
+capacity: cutpoint w:*u_dd.rdata
+reader: cutpoint w:*u_dd.rdata
 opt_clean
 
 [files]

@@ -55,7 +55,8 @@ module gx_stk_props #(
     input logic                     gx_stk_sl_re,
     input logic [       WORD_W-1:0] gx_stk_fw_word,
     input logic [       WORD_W-1:0] gx_stk_sl_rdata,
-    input logic                     gx_stk_p2_v_q
+    input logic                     gx_stk_p2_v_q,
+    input logic                     gx_stk_ready
 );
 
   localparam int SLOT_W = STATE_W + 1;
@@ -486,6 +487,36 @@ module gx_stk_props #(
   read_below_pointer :
   assert property (@(posedge clk) !(wit_addr < gx_stk_wptr_q) || wit_ok);
 
+  // Reach a dedup hit on the witness, an overflow, both read paths, a read that waits for its
+  // segment's begin and a begin held by the sweep
+  logic [1:0] wit_sends = '0;
+  logic [1:0] wit_sends_next;
+  always_comb begin
+    wit_sends_next = a_begin ? 2'd0 : wit_sends;
+    if (a_v && wit_slot_a != '0 && wit_sends_next != 2'd2) wit_sends_next = wit_sends_next + 1'b1;
+  end
+  always @(posedge clk) if (a_v) wit_sends <= wit_sends_next;
+
+  cover_dedup_hit :
+  cover property (@(posedge clk) a_commit && wit_marked && wit_sends_next == 2'd2 &&
+                  wit_kept_next == 2'd1);
+
+  cover_overflow :
+  cover property (@(posedge clk) check_commit && gx_stk_cm_ovf);
+
+  cover_buffer_read :
+  cover property (@(posedge clk) gx_stk_fw_re && gx_stk_rp_q == wit_addr);
+
+  cover_list_read :
+  cover property (@(posedge clk) gx_stk_p2_v_q && ram_wit[1]);
+
+  cover_read_waits :
+  cover property (@(posedge clk) rd_open && gx_stk_rd_state_q == RD_SYNC);
+
+  cover_begin_held :
+  cover property (@(posedge clk)
+      gx_nfa_op_valid && gx_nfa_op_begin && !gx_stk_op_ready && gx_stk_ready);
+
 endmodule
 
 bind gx_stk gx_stk_props #(
@@ -544,5 +575,6 @@ bind gx_stk gx_stk_props #(
     .gx_stk_sl_re     (u_list.gx_stk_sl_re),
     .gx_stk_fw_word   (u_list.gx_stk_oq_in[WORD_W-1:0]),
     .gx_stk_sl_rdata  (u_list.gx_stk_sl_rdata),
-    .gx_stk_p2_v_q    (u_list.gx_stk_p2_v_q)
+    .gx_stk_p2_v_q    (u_list.gx_stk_p2_v_q),
+    .gx_stk_ready     (gx_stk_ready)
 );
