@@ -9,7 +9,8 @@ module gx_stk_props #(
     parameter int USED_W = 4,
     parameter int SL_AW = 3,
     parameter int WORD_W = 8,
-    parameter int SEQ_W = 2
+    parameter int SEQ_W = 2,
+    parameter int FWD = 2
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -56,7 +57,10 @@ module gx_stk_props #(
     input logic [       WORD_W-1:0] gx_stk_fw_word,
     input logic [       WORD_W-1:0] gx_stk_sl_rdata,
     input logic                     gx_stk_p2_v_q,
-    input logic                     gx_stk_ready
+    input logic                     gx_stk_ready,
+    input logic                     gx_stk_fw_v_q[FWD],
+    input logic [        SL_AW-1:0] gx_stk_fw_tag_q[FWD],
+    input logic [       WORD_W-1:0] gx_stk_fw_data_q[FWD]
 );
 
   localparam int SLOT_W = STATE_W + 1;
@@ -475,7 +479,8 @@ module gx_stk_props #(
   // Check that every word read was written since the write pointer last fell to it
   read_written :
   assert property (@(posedge clk)
-      !((gx_stk_fw_re || gx_stk_sl_re) && gx_stk_rp_q == wit_addr) || wit_ok);
+      !((gx_stk_fw_re || gx_stk_sl_re) && gx_stk_rp_q == wit_addr) ||
+      (wit_ok && wit_addr < gx_stk_wptr_q));
 
   read_buffer_data :
   assert property (@(posedge clk)
@@ -483,6 +488,19 @@ module gx_stk_props #(
 
   read_list_data :
   assert property (@(posedge clk) !(gx_stk_p2_v_q && ram_wit[1]) || gx_stk_sl_rdata == wit_data);
+
+  // Strengthen the read proof: a buffer entry tagged with the witness word holds it
+  logic buffer_match;
+  always_comb begin
+    buffer_match = 1'b1;
+    for (int k = 0; k < FWD; k++) begin
+      if (gx_stk_fw_v_q[k] && gx_stk_fw_tag_q[k] == wit_addr && gx_stk_fw_data_q[k] != wit_data)
+        buffer_match = 1'b0;
+    end
+  end
+
+  read_inv_buffer :
+  assert property (@(posedge clk) !rst_n || buffer_match);
 
   read_below_pointer :
   assert property (@(posedge clk) !(wit_addr < gx_stk_wptr_q) || wit_ok);
@@ -529,7 +547,8 @@ bind gx_stk gx_stk_props #(
     .USED_W (USED_W),
     .SL_AW  (SL_AW),
     .WORD_W (WORD_W),
-    .SEQ_W  (SEQ_W)
+    .SEQ_W  (SEQ_W),
+    .FWD    (FWD)
 ) u_gx_stk_props (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -576,5 +595,8 @@ bind gx_stk gx_stk_props #(
     .gx_stk_fw_word   (u_list.gx_stk_oq_in[WORD_W-1:0]),
     .gx_stk_sl_rdata  (u_list.gx_stk_sl_rdata),
     .gx_stk_p2_v_q    (u_list.gx_stk_p2_v_q),
-    .gx_stk_ready     (gx_stk_ready)
+    .gx_stk_ready     (gx_stk_ready),
+    .gx_stk_fw_v_q    (u_list.gx_stk_fw_v_q),
+    .gx_stk_fw_tag_q  (u_list.gx_stk_fw_tag_q),
+    .gx_stk_fw_data_q (u_list.gx_stk_fw_data_q)
 );

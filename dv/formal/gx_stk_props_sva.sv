@@ -220,7 +220,7 @@ module gx_stk_props_sva #(
   // Check that every word read was written, and comes out as it was written
   read_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-    gx_stk_fw_re || gx_stk_sl_re |-> shadow_ok[gx_stk_rp_q]);
+    gx_stk_fw_re || gx_stk_sl_re |-> shadow_ok[gx_stk_rp_q] && gx_stk_rp_q < gx_stk_wptr_q);
 
   read_buffer_data :
   assert property (@(posedge clk) disable iff (!rst_n)
