@@ -15,6 +15,16 @@ pipeline, dedup, the append path and the segment table, and
 ``rtl/gx_stk_list.v`` (module ``gx_stk_list``) holds the state-list memory,
 the forwarding buffer, the parent reader and its word queue.
 
+Interface
+---------
+
+``gx_nfa`` defines the port list and protocol of the interface in its own
+unit document. The operation and parent-word ports are ``GX_SPW`` slots wide,
+and "one marked target per dedup bank" means per value of the state modulo
+``GX_DBANKS``. A read request whose segment is already open may start in the
+cycle it arrives, and ``gx_stk`` takes a request only while no read is in
+progress, as before.
+
 Sizes
 -----
 
@@ -292,11 +302,14 @@ was sent), the overflow flag and the set size match a model of the stack,
 the depth is zero after every reset, and every parent word read was written
 since the write pointer last fell to its address and comes out as written.
 
-``dv/formal/gx_stk.sby`` proves the same properties on small sizes
-(``GEN_W = 3``, eight states in two banks, two slots a word, depth three,
-six active entries and a buffer of two words), with a witness state and a
-witness list word. ``dv/formal/README.rst`` lists the tasks, their results and
-their assumptions.
+``dv/formal/gx_stk.sby`` proves them on small sizes given as parameters
+(``GEN_W = 3``, four states in two dedup banks, depth two, a buffer of two
+words, and two or four slots a word), with a witness state and a witness
+list word. Dedup, the append path, the capacity check and the reader are
+proved in separate tasks, and the last three take the dedup read data as
+free. You run them with ``python3 dv/formal/run_formal.py --only gx_stk``.
+``dv/formal/README.rst`` lists the tasks, their assumptions and what they
+leave out.
 
 The unit test reads every parent word from the forwarding buffer (its sets
 stay within the buffer), so the list read path and the ordering of buffer
