@@ -44,6 +44,7 @@ module gx_stk_props #(
     input logic [       USED_W-1:0] gx_stk_count_q,
     input logic                     gx_stk_ovf_q,
     input logic [       USED_W-1:0] gx_stk_seg_used_q[DEPTH+1],
+    input logic [        SL_AW-1:0] gx_stk_seg_start_q[DEPTH+1],
     input logic                     gx_stk_full_we,
     input logic [        SL_AW-1:0] gx_stk_full_addr,
     input logic [       WORD_W-1:0] gx_stk_full_data,
@@ -502,6 +503,21 @@ module gx_stk_props #(
   read_inv_buffer :
   assert property (@(posedge clk) !rst_n || buffer_match);
 
+  // Strengthen the read proof: segment starts rise with depth up to the write pointer
+  logic rows_ordered;
+  always_comb begin
+    rows_ordered = gx_stk_seg_start_q[1] == '0;
+    for (int d = 1; d < DEPTH; d++) begin
+      if (d <= int'(gx_stk_depth) && gx_stk_seg_start_q[d] > gx_stk_seg_start_q[d+1])
+        rows_ordered = 1'b0;
+    end
+    if (int'(gx_stk_depth) < DEPTH && gx_stk_seg_start_q[gx_stk_depth+1'b1] > gx_stk_wptr_q)
+      rows_ordered = 1'b0;
+  end
+
+  read_inv_rows :
+  assert property (@(posedge clk) !rst_n || rows_ordered);
+
   read_below_pointer :
   assert property (@(posedge clk) !(wit_addr < gx_stk_wptr_q) || wit_ok);
 
@@ -582,6 +598,7 @@ bind gx_stk gx_stk_props #(
     .gx_stk_count_q   (gx_stk_count_q),
     .gx_stk_ovf_q     (gx_stk_ovf_q),
     .gx_stk_seg_used_q(gx_stk_seg_used_q),
+    .gx_stk_seg_start_q(gx_stk_seg_start_q),
     .gx_stk_full_we   (gx_stk_word_out),
     .gx_stk_full_addr (gx_stk_wptr_q),
     .gx_stk_full_data (gx_stk_full_data),
