@@ -410,8 +410,23 @@ module gx_stk_props #(
     end
   end
 
+  // Follow list reads of the witness word with the data written last before each read
+  logic wit_ever = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) wit_ever <= 1'b0;
+    else if ((gx_stk_full_we && gx_stk_full_addr == wit_addr) ||
+             (gx_stk_tail_we && gx_stk_tail_addr == wit_addr))
+      wit_ever <= 1'b1;
+  end
+
   logic [1:0] ram_wit = '0;
-  always @(posedge clk) ram_wit <= {ram_wit[0], gx_stk_sl_re && gx_stk_rp_q == wit_addr};
+  logic [WORD_W-1:0] ram_expect_1;
+  logic [WORD_W-1:0] ram_expect_2;
+  always @(posedge clk) begin
+    ram_wit <= {ram_wit[0], gx_stk_sl_re && gx_stk_rp_q == wit_addr && wit_ever};
+    ram_expect_1 <= wit_data;
+    ram_expect_2 <= ram_expect_1;
+  end
 
   // Check that the depth is zero after every reset operation, whatever came before
   logic reset_seen = 1'b0;
@@ -483,12 +498,13 @@ module gx_stk_props #(
       !((gx_stk_fw_re || gx_stk_sl_re) && gx_stk_rp_q == wit_addr) ||
       (wit_ok && wit_addr < gx_stk_wptr_q));
 
-  read_buffer_data :
+  data_buffer :
   assert property (@(posedge clk)
       !(gx_stk_fw_re && gx_stk_rp_q == wit_addr) || gx_stk_fw_word == wit_data);
 
-  read_list_data :
-  assert property (@(posedge clk) !(gx_stk_p2_v_q && ram_wit[1]) || gx_stk_sl_rdata == wit_data);
+  data_list :
+  assert property (@(posedge clk)
+      !(gx_stk_p2_v_q && ram_wit[1]) || gx_stk_sl_rdata == ram_expect_2);
 
   // Strengthen the read proof: a buffer entry tagged with the witness word holds it
   logic buffer_match;
@@ -500,7 +516,7 @@ module gx_stk_props #(
     end
   end
 
-  read_inv_buffer :
+  data_inv_buffer :
   assert property (@(posedge clk) !rst_n || buffer_match);
 
   // Strengthen the read proof: segment starts rise with depth up to the write pointer
