@@ -307,7 +307,8 @@ since the write pointer last fell to its address and comes out as written.
 words, and two or four slots a word), with a witness state and a witness
 list word. Dedup, the append path, the capacity check and the reader are
 proved in separate tasks, and the last three take the dedup read data as
-free. You run them with ``python3 dv/formal/run_formal.py --only gx_stk``.
+free. The reader tasks (``dv/formal/gx_stk_list.sby``) are bounded at 24
+cycles, and the others are unbounded. You run them with ``python3 dv/formal/run_formal.py --only gx_stk``.
 ``dv/formal/README.rst`` lists the tasks, their assumptions and what they
 leave out.
 

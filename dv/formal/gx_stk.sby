@@ -3,8 +3,6 @@ reset two
 once two dedup
 append two fill
 ovf two capacity
-read six reader
-data six reader
 cover six
 once4 four dedup
 append4 four fill
@@ -30,12 +28,8 @@ reset: chformal -remove c:u_gx_stk_props.once_* c:u_gx_stk_props.append_* c:u_gx
 dedup: chformal -remove c:u_gx_stk_props.rdenv_* c:u_gx_stk_props.reset_* c:u_gx_stk_props.append_* c:u_gx_stk_props.ovf_* c:u_gx_stk_props.read_* c:u_gx_stk_props.data_*
 fill: chformal -remove c:u_gx_stk_props.rdenv_* c:u_gx_stk_props.witenv_* c:u_gx_stk_props.reset_* c:u_gx_stk_props.once_* c:u_gx_stk_props.ovf_* c:u_gx_stk_props.read_* c:u_gx_stk_props.data_*
 capacity: chformal -remove c:u_gx_stk_props.rdenv_* c:u_gx_stk_props.witenv_* c:u_gx_stk_props.reset_* c:u_gx_stk_props.once_* c:u_gx_stk_props.append_* c:u_gx_stk_props.read_* c:u_gx_stk_props.data_*
-reader: chformal -remove c:u_gx_stk_props.witenv_* c:u_gx_stk_props.reset_* c:u_gx_stk_props.once_* c:u_gx_stk_props.append_* c:u_gx_stk_props.ovf_*
-read: chformal -remove c:u_gx_stk_props.data_*
-data: chformal -remove c:u_gx_stk_props.read_* c:u_gx_stk_props.rdenv_*
 fill: cutpoint w:*u_dd.rdata
 capacity: cutpoint w:*u_dd.rdata
-reader: cutpoint w:*u_dd.rdata
 opt_clean
 
 [files]

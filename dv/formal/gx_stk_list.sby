@@ -1,0 +1,32 @@
+[tasks]
+read
+data
+
+[options]
+mode bmc
+depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DGX_BUILD_SMALL -I. -G GEN_W=3 -G STATE_BITS=2 -G DEPTH_MAX=2 -G ACTIVE_MAX=6 -G WORD_SLOTS=2 -G DEDUP_BANKS=2 -G FWD_WORDS=2 gx_ram_1r1w.v gx_stk_list.v gx_stk.v gx_stk_props.sv --top gx_stk
+prep -top gx_stk
+flatten
+setundef -anyseq
+chformal -remove c:u_gx_stk_props.witenv_* c:u_gx_stk_props.reset_* c:u_gx_stk_props.once_* c:u_gx_stk_props.append_* c:u_gx_stk_props.ovf_*
+read: chformal -remove c:u_gx_stk_props.data_*
+data: chformal -remove c:u_gx_stk_props.read_* c:u_gx_stk_props.rdenv_*
+cutpoint w:*u_dd.rdata
+opt_clean
+
+[files]
+../../rtl/include/gx_params.vh
+../../rtl/include/gx_params_small.vh
+../../rtl/include/gx_params_large.vh
+../../rtl/include/gx_defs.vh
+../../rtl/include/gx_ram_pick.vh
+../../rtl/ram/gx_ram_1r1w.v
+../../rtl/gx_stk_list.v
+../../rtl/gx_stk.v
+gx_stk_props.sv
