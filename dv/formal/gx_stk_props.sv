@@ -9,7 +9,8 @@ module gx_stk_props #(
     parameter int USED_W = 4,
     parameter int SL_AW = 3,
     parameter int WORD_W = 8,
-    parameter int SEQ_W = 2
+    parameter int SEQ_W = 2,
+    parameter int FWD = 2
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -43,6 +44,7 @@ module gx_stk_props #(
     input logic [       USED_W-1:0] gx_stk_count_q,
     input logic                     gx_stk_ovf_q,
     input logic [       USED_W-1:0] gx_stk_seg_used_q[DEPTH+1],
+    input logic [        SL_AW-1:0] gx_stk_seg_start_q[DEPTH+1],
     input logic                     gx_stk_full_we,
     input logic [        SL_AW-1:0] gx_stk_full_addr,
     input logic [       WORD_W-1:0] gx_stk_full_data,
@@ -55,7 +57,11 @@ module gx_stk_props #(
     input logic                     gx_stk_sl_re,
     input logic [       WORD_W-1:0] gx_stk_fw_word,
     input logic [       WORD_W-1:0] gx_stk_sl_rdata,
-    input logic                     gx_stk_p2_v_q
+    input logic                     gx_stk_p2_v_q,
+    input logic                     gx_stk_ready,
+    input logic                     gx_stk_fw_v_q[FWD],
+    input logic [        SL_AW-1:0] gx_stk_fw_tag_q[FWD],
+    input logic [       WORD_W-1:0] gx_stk_fw_data_q[FWD]
 );
 
   localparam int SLOT_W = STATE_W + 1;
@@ -404,8 +410,23 @@ module gx_stk_props #(
     end
   end
 
+  // Follow list reads of the witness word with the data written last before each read
+  logic wit_ever = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) wit_ever <= 1'b0;
+    else if ((gx_stk_full_we && gx_stk_full_addr == wit_addr) ||
+             (gx_stk_tail_we && gx_stk_tail_addr == wit_addr))
+      wit_ever <= 1'b1;
+  end
+
   logic [1:0] ram_wit = '0;
-  always @(posedge clk) ram_wit <= {ram_wit[0], gx_stk_sl_re && gx_stk_rp_q == wit_addr};
+  logic [WORD_W-1:0] ram_expect_1;
+  logic [WORD_W-1:0] ram_expect_2;
+  always @(posedge clk) begin
+    ram_wit <= {ram_wit[0], gx_stk_sl_re && gx_stk_rp_q == wit_addr && wit_ever};
+    ram_expect_1 <= wit_data;
+    ram_expect_2 <= ram_expect_1;
+  end
 
   // Check that the depth is zero after every reset operation, whatever came before
   logic reset_seen = 1'b0;
@@ -474,17 +495,77 @@ module gx_stk_props #(
   // Check that every word read was written since the write pointer last fell to it
   read_written :
   assert property (@(posedge clk)
-      !((gx_stk_fw_re || gx_stk_sl_re) && gx_stk_rp_q == wit_addr) || wit_ok);
+      !((gx_stk_fw_re || gx_stk_sl_re) && gx_stk_rp_q == wit_addr) ||
+      (wit_ok && wit_addr < gx_stk_wptr_q));
 
-  read_buffer_data :
+  data_buffer :
   assert property (@(posedge clk)
       !(gx_stk_fw_re && gx_stk_rp_q == wit_addr) || gx_stk_fw_word == wit_data);
 
-  read_list_data :
-  assert property (@(posedge clk) !(gx_stk_p2_v_q && ram_wit[1]) || gx_stk_sl_rdata == wit_data);
+  data_list :
+  assert property (@(posedge clk)
+      !(gx_stk_p2_v_q && ram_wit[1]) || gx_stk_sl_rdata == ram_expect_2);
+
+  // Strengthen the read proof: a buffer entry tagged with the witness word holds it
+  logic buffer_match;
+  always_comb begin
+    buffer_match = 1'b1;
+    for (int k = 0; k < FWD; k++) begin
+      if (gx_stk_fw_v_q[k] && gx_stk_fw_tag_q[k] == wit_addr && gx_stk_fw_data_q[k] != wit_data)
+        buffer_match = 1'b0;
+    end
+  end
+
+  data_inv_buffer :
+  assert property (@(posedge clk) !rst_n || buffer_match);
+
+  // Strengthen the read proof: segment starts rise with depth up to the write pointer
+  logic rows_ordered;
+  always_comb begin
+    rows_ordered = gx_stk_seg_start_q[1] == '0;
+    for (int d = 1; d < DEPTH; d++) begin
+      if (d <= int'(gx_stk_depth) && gx_stk_seg_start_q[d] > gx_stk_seg_start_q[d+1])
+        rows_ordered = 1'b0;
+    end
+    if (int'(gx_stk_depth) < DEPTH && gx_stk_seg_start_q[gx_stk_depth+1'b1] > gx_stk_wptr_q)
+      rows_ordered = 1'b0;
+  end
+
+  read_inv_rows :
+  assert property (@(posedge clk) !rst_n || rows_ordered);
 
   read_below_pointer :
   assert property (@(posedge clk) !(wit_addr < gx_stk_wptr_q) || wit_ok);
+
+  // Reach a dedup hit on the witness, an overflow, both read paths, a read that waits for its
+  // segment's begin and a begin held by the sweep
+  logic [1:0] wit_sends = '0;
+  logic [1:0] wit_sends_next;
+  always_comb begin
+    wit_sends_next = a_begin ? 2'd0 : wit_sends;
+    if (a_v && wit_slot_a != '0 && wit_sends_next != 2'd2) wit_sends_next = wit_sends_next + 1'b1;
+  end
+  always @(posedge clk) if (a_v) wit_sends <= wit_sends_next;
+
+  cover_dedup_hit :
+  cover property (@(posedge clk) a_commit && wit_marked && wit_sends_next == 2'd2 &&
+                  wit_kept_next == 2'd1);
+
+  cover_overflow :
+  cover property (@(posedge clk) check_commit && gx_stk_cm_ovf);
+
+  cover_buffer_read :
+  cover property (@(posedge clk) gx_stk_fw_re && gx_stk_rp_q == wit_addr);
+
+  cover_list_read :
+  cover property (@(posedge clk) gx_stk_p2_v_q && ram_wit[1]);
+
+  cover_read_waits :
+  cover property (@(posedge clk) rd_open && gx_stk_rd_state_q == RD_SYNC);
+
+  cover_begin_held :
+  cover property (@(posedge clk)
+      gx_nfa_op_valid && gx_nfa_op_begin && !gx_stk_op_ready && gx_stk_ready);
 
 endmodule
 
@@ -498,7 +579,8 @@ bind gx_stk gx_stk_props #(
     .USED_W (USED_W),
     .SL_AW  (SL_AW),
     .WORD_W (WORD_W),
-    .SEQ_W  (SEQ_W)
+    .SEQ_W  (SEQ_W),
+    .FWD    (FWD)
 ) u_gx_stk_props (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -532,6 +614,7 @@ bind gx_stk gx_stk_props #(
     .gx_stk_count_q   (gx_stk_count_q),
     .gx_stk_ovf_q     (gx_stk_ovf_q),
     .gx_stk_seg_used_q(gx_stk_seg_used_q),
+    .gx_stk_seg_start_q(gx_stk_seg_start_q),
     .gx_stk_full_we   (gx_stk_word_out),
     .gx_stk_full_addr (gx_stk_wptr_q),
     .gx_stk_full_data (gx_stk_full_data),
@@ -544,5 +627,9 @@ bind gx_stk gx_stk_props #(
     .gx_stk_sl_re     (u_list.gx_stk_sl_re),
     .gx_stk_fw_word   (u_list.gx_stk_oq_in[WORD_W-1:0]),
     .gx_stk_sl_rdata  (u_list.gx_stk_sl_rdata),
-    .gx_stk_p2_v_q    (u_list.gx_stk_p2_v_q)
+    .gx_stk_p2_v_q    (u_list.gx_stk_p2_v_q),
+    .gx_stk_ready     (gx_stk_ready),
+    .gx_stk_fw_v_q    (u_list.gx_stk_fw_v_q),
+    .gx_stk_fw_tag_q  (u_list.gx_stk_fw_tag_q),
+    .gx_stk_fw_data_q (u_list.gx_stk_fw_data_q)
 );
