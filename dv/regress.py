@@ -2,17 +2,21 @@
 """Regression runner for the unit and top-level tests."""
 
 import argparse
+import collections
 import os
 import re
 import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed\b", re.M)
+LOG_HEAD_BYTES = 16 << 20
+LOG_TAIL_LINES = 200
 
 
 def read_table(path):
@@ -81,6 +85,14 @@ def expand_args(test):
     return words
 
 
+def stop(process, expired):
+    expired.set()
+    try:
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
 def run_one(test, template, root, build_dir, timeout):
     log_path = os.path.join(build_dir, f"{test['name']}.log")
     command = template.format(
@@ -92,26 +104,45 @@ def run_one(test, template, root, build_dir, timeout):
     start = time.time()
     # Run in a session of its own so that a time-out ends the whole process group
     process = subprocess.Popen(command, shell=True, cwd=root, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
-    try:
-        output, _ = process.communicate(timeout=timeout)
-        code = process.returncode
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        output, _ = process.communicate()
-        output += f"\nregress: wall-clock limit of {timeout} s reached\n"
-        code = -1
-    elapsed = time.time() - start
+                               stderr=subprocess.STDOUT, text=True, errors="replace",
+                               start_new_session=True)
+    expired = threading.Event()
+    timer = threading.Timer(timeout, stop, (process, expired))
+    timer.start()
+
+    # Keep the head and the tail of a long log, because a failing check can print millions of lines
+    summary = None
+    tail = collections.deque(maxlen=LOG_TAIL_LINES)
+    written = dropped = 0
     with open(log_path, "w") as handle:
         handle.write(f"# {command}\n")
-        handle.write(output)
-    found = SUMMARY.findall(output)
-    if code != 0:
+        for line in process.stdout:
+            match = SUMMARY.match(line)
+            if match:
+                summary = match.groups()
+            if written < LOG_HEAD_BYTES:
+                handle.write(line)
+                written += len(line)
+            else:
+                dropped += len(tail) == tail.maxlen
+                tail.append(line)
+        code = process.wait()
+        timer.cancel()
+        if dropped:
+            handle.write(f"regress: {dropped} lines left out of this log\n")
+        handle.writelines(tail)
+        if expired.is_set():
+            code = None
+            handle.write(f"regress: wall-clock limit of {timeout} s reached\n")
+    elapsed = time.time() - start
+    if code is None:
+        verdict, why = "FAIL", f"wall-clock limit of {timeout} s reached"
+    elif code != 0:
         verdict, why = "FAIL", f"exit code {code}"
-    elif not found:
+    elif summary is None:
         verdict, why = "FAIL", "no summary line"
     else:
-        passed, failed = (int(x) for x in found[-1])
+        passed, failed = (int(x) for x in summary)
         if failed:
             verdict, why = "FAIL", f"{passed} passed, {failed} failed"
         elif passed == 0:
@@ -149,7 +180,7 @@ def main():
     results = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, t, args.template, root, build_dir, args.timeout) for t in tests]
-        for future in futures:
+        for future in as_completed(futures):
             name, verdict, why, elapsed, log_path = future.result()
             if verdict == "FAIL" and name in known:
                 verdict = "KNOWN"
