@@ -7,6 +7,8 @@ BUILDS       := large small
 BUILD_DIR    := build
 JOBS         ?= $(shell nproc)
 TEST_ONLY    ?=
+MUTANTS_ONLY ?=
+UNIT         ?=
 export SIM_TEMPLATE SIM_RANDOM_STATE
 
 .PHONY: all lint lint-verilator lint-slang test elab synth pnr formal mutants mutants-draw coverage clean
@@ -65,10 +67,11 @@ pnr:
 
 # Planted one-line faults, each run against the test named in its row
 mutants:
-	python3 dv/mutants/run_mutants.py --jobs $(JOBS)
+	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --only '$(MUTANTS_ONLY)'
 
+# Replace retired planted faults, of the units in UNIT or of every unit
 mutants-draw:
-	python3 dv/mutants/draw_mutants.py
+	python3 dv/mutants/draw_mutants.py $(foreach unit,$(UNIT),--unit $(unit))
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -2,21 +2,17 @@
 """Planted-fault draw"""
 
 import argparse
+import glob
 import hashlib
 import os
 import re
 import subprocess
 import sys
 
-ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, os.path.dirname(HERE))
-import regress  # noqa: E402
-
-UNITS = ["ing", "lex", "sym", "prd", "nfa", "stk", "res", "csr"]
+ROOT = os.path.dirname(os.path.dirname(HERE))
 TOTAL = 30
 UNIT_FLOOR = 2
-TOP_BENCH = "tb"
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "old", "new", "result"]
 RETIRED = ("line gone", "does not build")
 HEADER = [
@@ -28,534 +24,309 @@ HEADER = [
     "# and a backslash \\\\.",
 ]
 
-DECLARATION_WORDS = {
-    "module", "macromodule", "input", "output", "inout", "wire", "reg", "integer", "genvar",
-    "parameter", "localparam", "real", "time", "logic", "function", "task", "endfunction",
-    "endtask", "endmodule", "generate", "endgenerate", "tri", "supply0", "supply1", "defparam",
-}
-HEADER_WORDS = {"always", "initial", "for", "while", "repeat", "forever"}
-KEYWORDS = DECLARATION_WORDS | HEADER_WORDS | {
-    "assign", "if", "else", "case", "casez", "casex", "default", "begin", "end", "endcase",
-}
-CONTROL_WORDS = {
-    "valid", "vld", "ready", "rdy", "en", "ena", "enable", "state", "fsm", "phase", "mode", "cnt",
-    "count", "counter", "ptr", "credit", "credits", "busy", "full", "empty", "stall", "req", "ack",
-    "accept", "load", "pop", "push", "fire", "go", "done", "start", "we", "re", "wen", "ren",
-    "open", "blocked", "drop", "hold", "flush", "pending", "wait", "last", "first", "grant", "sel",
-    "select", "tready", "tvalid", "tlast", "idle", "run", "active", "mark", "take", "retry",
-    "skip", "block", "next", "nxt",
-}
-RESET_CONDITION = re.compile(r"\(\s*[!~]?\s*\w*rst\w*\s*\)")
-LITERAL_RIGHT_SIDE = re.compile(r"(?:\d+)?'[sS]?[bBoOdDhH][0-9a-fA-F_]+|\d+|\{.*\{1'b[01]\}\}")
-NAMED_CONSTANT = re.compile(r"`?[A-Z][A-Z0-9_]*")
+DECLARATIONS = {"module", "input", "output", "inout", "wire", "reg", "integer", "genvar",
+                "parameter", "localparam", "function", "task", "defparam"}
+HEADERS = {"always", "initial", "for", "while", "repeat", "forever", "generate", "endgenerate",
+           "endmodule", "endfunction", "endtask", "endcase", "end", "begin", "else"}
+CONTROL_WORDS = set("""valid vld ready rdy en ena enable state fsm phase mode cnt count counter ptr
+    credit credits busy full empty stall req ack accept load pop push fire go done start we re wen
+    ren open blocked drop hold flush pending wait last first grant sel select tready tvalid tlast
+    idle run active mark take retry skip block next nxt""".split())
+KEYWORDS = DECLARATIONS | HEADERS | {"assign", "if", "case", "casez", "casex", "default"}
 STATE_CONSTANT = re.compile(r"\b(?:ST|STATE)_[A-Z0-9_]+\b|\b[A-Z0-9_]*_STATE_[A-Z0-9_]+\b")
-
-# Binary operator precedence, higher binds tighter
-PRECEDENCE = {
-    "**": 12, "*": 11, "/": 11, "%": 11, "+": 10, "-": 10, "<<": 9, ">>": 9, "<<<": 9, ">>>": 9,
-    "<": 8, "<=": 8, ">": 8, ">=": 8, "==": 7, "!=": 7, "===": 7, "!==": 7, "&": 6, "^": 5,
-    "~^": 5, "^~": 5, "|": 4, "&&": 3, "||": 2, "?": 1, ":": 1,
-}
-SYMBOLS = sorted([
-    "<<<", ">>>", "===", "!==", "==", "!=", "<=", ">=", "&&", "||", "<<", ">>", "~&", "~|", "~^",
-    "^~", "+:", "-:", "**", "(", ")", "[", "]", "{", "}", "?", ":", ";", ",", "=", "<", ">", "&",
-    "|", "^", "~", "!", "+", "-", "*", "/", "%", "@", "#", ".",
-], key=len, reverse=True)
-TOKEN = re.compile(
-    r"(?P<str>\"(?:[^\"\\]|\\.)*\")"
-    r"|(?P<num>(?:\d[\d_]*)?'[sS]?[bBoOdDhH]\s*[0-9a-fA-FxXzZ?_]+|\d[\d_]*(?:\.\d+)?)"
-    r"|(?P<id>[`$]?[A-Za-z_][A-Za-z0-9_$]*)"
-    r"|(?P<sym>" + "|".join(re.escape(s) for s in SYMBOLS) + r")"
-)
-OPERANDS = ("id", "num", "str")
-CLOSERS = {")": "(", "]": "[", "}": "{"}
-
-
-class Token:
-    def __init__(self, kind, text, start):
-        self.kind = kind
-        self.text = text
-        self.start = start
-        self.end = start + len(text)
-        self.depth = 0
-        self.inside = ""
-
-
-def tokenize(code):
-    tokens = []
-    position = 0
-    while position < len(code):
-        if code[position].isspace():
-            position += 1
-            continue
-        match = TOKEN.match(code, position)
-        if not match:
-            tokens.append(Token("sym", code[position], position))
-            position += 1
-            continue
-        tokens.append(Token(match.lastgroup, match.group(), position))
-        position = match.end()
-    depth = 0
-    stack = []
-    for token in tokens:
-        if token.text in CLOSERS:
-            depth -= 1
-            if stack:
-                stack.pop()
-        token.depth = depth
-        token.inside = stack[-1] if stack else ""
-        if token.text in ("(", "[", "{"):
-            depth += 1
-            stack.append(token.text)
-    return tokens
-
-
-def operand_end(token):
-    return token is not None and (token.kind in OPERANDS or token.text in CLOSERS)
+RESET_CONDITION = re.compile(r"\(\s*[!~]?\s*\w*rst\w*\s*\)")
+LITERAL = re.compile(r"(\d[\d_]*)?'([sS]?)([bBoOdDhH])([0-9a-fA-F_]+)(?![\w?])")
+NAMED_CONSTANT = re.compile(r"`?[A-Z][A-Z0-9_]*")
+PREFIX = re.compile(r"\s*(?:(?:end|else|begin)\b\s*)*")
+LABEL = re.compile(r"((?:[\w'`]+)(?:\s*,\s*[\w'`]+)*)\s*:(?![:=])")
+TARGET = re.compile(r"(?:assign\s+|wire\s+(?:signed\s+)?(?:\[[^\]]*\]\s*)?)?"
+                    r"(\{[^=;]*\}|[A-Za-z_][^;=<>!]*?)\s*(<=|=)(?!=)")
+TOKEN = re.compile(r"\"(?:[^\"\\]|\\.)*\"|\d*'[sS]?[bBoOdDhH][0-9a-fA-FxXzZ_?]+|\d[\d_]*"
+                   r"|[`$]?[A-Za-z_]\w*|<<<|>>>|===|!==|==|!=|<=|>=|&&|\|\||<<|>>|~&|~\||~\^|\^~"
+                   r"|\+:|-:|\*\*|\S")
+BASES = {"b": 2, "o": 8, "d": 10, "h": 16}
+PRECEDENCE = {"*": 11, "/": 11, "%": 11, "+": 10, "-": 10, "<<": 9, ">>": 9, "<": 8, "<=": 8,
+              ">": 8, ">=": 8, "==": 7, "!=": 7, "&": 6, "^": 5, "|": 4, "&&": 3, "||": 2,
+              "?": 1, ":": 1}
 
 
 # Source scanning
 
 def strip_comments(lines):
     """Blank out comments, keeping every column in place."""
-    result = []
+    out = []
     in_block = False
     for line in lines:
-        out = []
+        code = list(line)
         position = 0
-        in_string = False
         while position < len(line):
             pair = line[position:position + 2]
-            char = line[position]
             if in_block:
-                if pair == "*/":
-                    in_block = False
-                    out.append("  ")
-                    position += 2
-                else:
-                    out.append(" ")
-                    position += 1
-            elif in_string:
-                out.append(char)
-                if char == "\\" and position + 1 < len(line):
-                    out.append(line[position + 1])
-                    position += 1
-                elif char == '"':
-                    in_string = False
-                position += 1
+                in_block = pair != "*/"
+                width = 2 if pair == "*/" else 1
+                code[position:position + width] = " " * width
+                position += width
+            elif line[position] == '"':
+                close = line.find('"', position + 1)
+                position = len(line) if close < 0 else close + 1
             elif pair == "//":
-                out.append(" " * (len(line) - position))
+                code[position:] = " " * (len(line) - position)
                 break
             elif pair == "/*":
                 in_block = True
-                out.append("  ")
+                code[position:position + 2] = "  "
                 position += 2
             else:
-                if char == '"':
-                    in_string = True
-                out.append(char)
                 position += 1
-        result.append("".join(out))
-    return result
+        out.append("".join(code))
+    return out
 
 
-def first_word(code):
-    match = re.match(r"\s*([`$]?\w+)", code)
-    return match.group(1) if match else ""
-
-
-def is_block_only(code):
-    text = code.strip()
-    return re.fullmatch(
-        r"(end\s*)?(else\s*)?(begin)?(\s*:\s*\w+)?|endcase|end\s+else|else|begin\s*:\s*\w+", text
-    ) is not None
-
-
-def case_label(code):
-    """Return the end of a leading case label, or -1."""
-    item = r"(?:[\w'`]+|\"[^\"]*\")"
-    match = re.match(rf"\s*({item}(?:\s*,\s*{item})*)\s*:(?![:=])", code)
-    if not match or match.group(1) in KEYWORDS or "?" in code[:match.end()]:
-        return -1
-    return match.end()
-
-
-def matching_close(tokens, index):
-    depth = tokens[index].depth
-    for later in range(index + 1, len(tokens)):
-        if tokens[later].text in CLOSERS and tokens[later].depth == depth:
-            return later
-    return -1
-
-
-def assignment_op(tokens, first):
-    """Index of the assignment operator of the statement starting at tokens[first], or -1."""
-    depth = tokens[first].depth if first < len(tokens) else 0
-    for index in range(first, len(tokens)):
-        token = tokens[index]
-        if token.depth == depth and token.text in ("=", "<="):
-            return index
-        if token.depth == depth and token.text in (";", "?"):
-            return -1
-    return -1
-
-
-def statement_spans(code, tokens, in_generate):
-    """Expression spans of the first line of a statement, and the spans of if conditions."""
-    spans = []
-    conditions = []
-    stuck = None
-    index = 0
-    while index < len(tokens):
-        text = tokens[index].text
-        if text in ("else", "begin", "end", "assign"):
-            index += 1
-            continue
-        if text == "default" and index + 1 < len(tokens) and tokens[index + 1].text == ":":
-            index += 2
-            continue
-        if text == "if" and index + 1 < len(tokens) and tokens[index + 1].text == "(":
-            close = matching_close(tokens, index + 1)
-            if in_generate:
-                return [], [], None
-            if close < 0:
-                spans.append((tokens[index + 1].end, len(code)))
-                return spans, conditions, None
-            span = (tokens[index + 1].end, tokens[close].start)
-            spans.append(span)
-            conditions.append((tokens[index + 1].start, tokens[close].end))
-            index = close + 1
-            continue
-        if text in ("case", "casez", "casex"):
-            if in_generate:
-                return [], [], None
-            spans.append((tokens[index].end, len(code)))
-            return spans, conditions, None
-        label_end = case_label(code[tokens[index].start:])
-        if label_end > 0 and index == 0:
-            label_end += tokens[index].start
-            spans.append((tokens[index].start, label_end - 1))
-            while index < len(tokens) and tokens[index].start < label_end:
-                index += 1
-            continue
-        break
-    if index >= len(tokens):
-        return spans, conditions, None
-    operator = assignment_op(tokens, index)
-    if operator < 0:
-        return spans, conditions, None
-    rhs_start = tokens[operator].end
-    semicolon = next((t for t in tokens[operator + 1:]
-                      if t.text == ";" and t.depth == tokens[operator].depth), None)
-    rhs_end = semicolon.start if semicolon else len(code)
-    spans.append((rhs_start, rhs_end))
-    if semicolon:
-        rhs = code[rhs_start:rhs_end].strip()
-        if rhs and not LITERAL_RIGHT_SIDE.fullmatch(rhs):
-            left = code[rhs_start:rhs_end]
-            lead = len(left) - len(left.lstrip())
-            stuck = (rhs_start + lead, rhs_start + lead + len(rhs))
-    lhs = code[tokens[index].start:tokens[operator].start]
-    return spans, conditions, (stuck, lhs)
-
-
-def target_is_control(lhs):
-    lhs = re.sub(r"\[[^\]]*\]", " ", re.sub(r"^\s*wire\b(\s+signed\b)?", "", lhs or ""))
-    match = re.search(r"[A-Za-z_]\w*", lhs)
-    if not match:
-        return False
-    words = set(match.group().lower().split("_"))
-    return bool(words & CONTROL_WORDS)
-
-
-STANDALONE_WORDS = {"generate", "endgenerate", "endmodule", "endfunction", "endtask", "endcase"}
-HEADER_START = re.compile(r"\s*(end\s+)?(else\s+)?(if|for|while|always|initial|case|casez|casex)\b")
-
-
-def scan_file(path, rel_path):
-    """Return the logic lines of one file with their spans and class."""
-    with open(path) as handle:
-        raw = handle.read().split("\n")
-    codes = strip_comments(raw)
-    lines = []
-    statement = None
+def tokenize(code):
+    """Start, end, text, bracket depth and innermost open bracket of every token."""
+    tokens = []
+    openers = []
     depth = 0
-    in_generate = False
-    for number, (text, code) in enumerate(zip(raw, codes), start=1):
-        if not code.strip():
-            continue
-        tokens = tokenize(code)
-        word = first_word(code)
-        if word == "generate":
-            in_generate = True
-        elif word == "endgenerate":
-            in_generate = False
-        continued = statement is not None
-        if continued:
-            for token in tokens:
-                token.depth += depth
-            conditions = []
-            stuck = None
-            spans = []
-            if statement["kind"] == "logic":
-                close = next((t for t in tokens if t.text == ")" and t.depth == 0), None)
-                limit = close.start if statement["header"] and close else len(code)
-                spans = [(0, limit)]
-        else:
-            depth = 0
-            kind, line_class, spans, conditions, stuck = classify_first(code, tokens, word,
-                                                                         in_generate)
-            statement = {"kind": kind, "class": line_class,
-                         "header": HEADER_START.match(code) is not None}
-        if statement["kind"] == "logic" and spans:
-            lines.append({
-                "file": rel_path,
-                "line": number,
-                "text": text,
-                "code": code,
-                "tokens": tokens,
-                "spans": spans,
-                "conditions": conditions,
-                "stuck": stuck,
-                "class": statement["class"],
-            })
-        depth += sum(1 for t in tokens if t.text in ("(", "[", "{"))
-        depth -= sum(1 for t in tokens if t.text in CLOSERS)
-        if statement_ends(code, tokens, word, statement, depth, continued):
-            statement = None
-    return lines
+    for match in TOKEN.finditer(code):
+        text = match.group()
+        if text in ")]}":
+            depth -= 1
+            openers = openers[:-1]
+        tokens.append((match.start(), match.end(), text, depth, openers[-1] if openers else ""))
+        if text in "([{":
+            depth += 1
+            openers.append(text)
+    return tokens
 
 
-def classify_first(code, tokens, word, in_generate):
-    net_assignment = word == "wire" and any(t.text == "=" and t.depth == 0 for t in tokens)
-    if net_assignment:
-        tokens = [t for t in tokens if t.depth > 0 or t.text not in ("wire", "signed")]
-    elif word.startswith("`") or word in DECLARATION_WORDS or word in HEADER_WORDS:
-        return "skip", None, [], [], None
-    if is_block_only(code):
-        return "skip", None, [], [], None
-    stripped = code.strip()
-    if stripped.startswith(".") or stripped.startswith(")"):
-        return "port", None, [], [], None
-    if (word not in KEYWORDS and len(tokens) >= 2 and tokens[0].kind == "id"
-            and (tokens[1].text == "#" or (tokens[1].kind == "id" and len(tokens) > 2
-                                           and tokens[2].text == "("))):
-        return "port", None, [], [], None
-    spans, conditions, assignment = statement_spans(code, tokens, in_generate)
+def operand_end(token):
+    return token is not None and (token[2] in ")]}" or re.match(r"[\w`$\"']", token[2]))
+
+
+def depth_change(code):
+    return sum((t[2] in "([{") - (t[2] in ")]}") for t in tokenize(code))
+
+
+def parse_statement(code, in_generate):
+    """Spans, if conditions, stuck-at span, class and open end of a line that starts a statement.
+
+    The open end is "balance" while a condition runs on and "semicolon" while an assignment does.
+    """
+    position = PREFIX.match(code).end()
+    spans, conditions, stuck, control, pending = [], [], None, False, None
+    label = LABEL.match(code, position)
+    if label and label.group(1) not in KEYWORDS - {"default"}:
+        if in_generate:
+            return None
+        spans.append((label.start(1), label.end(1)))
+        position = PREFIX.match(code, label.end()).end()
+    head = re.match(r"(if|case|casez|casex)\s*\(", code[position:])
+    if head:
+        if in_generate:
+            return None
+        tokens = [t for t in tokenize(code) if t[0] >= position + head.end() - 1]
+        close = next((t for t in tokens if t[2] == ")" and t[3] == tokens[0][3]), None)
+        if not close:
+            return spans + [(tokens[0][1], len(code))], [], None, True, "balance"
+        spans.append((tokens[0][1], close[0]))
+        if head.group(1) != "if":
+            return spans, [], None, True, None
+        conditions.append((tokens[0][0], close[1]))
+        control = True
+        position = close[1] + len(code[close[1]:]) - len(code[close[1]:].lstrip())
+    target = TARGET.match(code, position)
+    if target and re.match(r"\w*", target.group(1)).group() in KEYWORDS:
+        target = None
+    if label and not target:
+        control = True
+    if target:
+        name = re.sub(r"\[.*\]", " ", target.group(1))
+        words = set(re.split(r"[^a-z0-9]+", name.lower()))
+        rest = code[target.end():]
+        semicolon = rest.rfind(";")
+        rhs = rest[:semicolon] if semicolon >= 0 else rest
+        spans.append((target.end(), target.end() + len(rhs)))
+        control = control or bool(words & CONTROL_WORDS) or bool(STATE_CONSTANT.search(rhs))
+        value = rhs.strip()
+        if semicolon < 0:
+            pending = "semicolon"
+        elif value and not re.fullmatch(LITERAL.pattern + r"|\d+|\{.*\{1'b[01]\}\}", value):
+            start = target.end() + rhs.index(value)
+            stuck = (start, start + len(value))
     if not spans:
-        return "skip", None, [], [], None
-    control = bool(conditions) or HEADER_START.match(code) is not None
-    stuck = None
-    if assignment:
-        stuck, lhs = assignment
-        rhs = code[len(code) - len(code.lstrip()):].split(lhs, 1)[-1] if lhs else ""
-        control = control or target_is_control(lhs) or STATE_CONSTANT.search(rhs) is not None
-    else:
-        control = control or word == "default" or case_label(code) > 0
-    return "logic", "control" if control else "data", spans, conditions, stuck
+        return None
+    return spans, conditions, stuck, control, pending
 
 
-def statement_ends(code, tokens, word, statement, depth, continued):
-    """Whether the statement of this line is complete."""
-    stripped = code.strip()
-    if depth > 0:
-        return False
-    if stripped.endswith(";") or re.search(r"\b(begin|end|endcase|else)(\s*:\s*\w+)?$", stripped):
-        return True
-    if not continued and (word in STANDALONE_WORDS or word.startswith("`")):
-        return True
-    last = tokens[-1] if tokens else None
-    if last is not None and last.text == ")" and statement["header"]:
-        return True
-    return not continued and last is not None and last.text == ":" and "?" not in stripped
+def logic_lines(root, path):
+    """The candidate lines of one file: statements, their continuations and case labels."""
+    with open(os.path.join(root, path)) as handle:
+        raw = handle.read().split("\n")
+    lines = []
+    in_generate = False
+    skip = pending = None
+    depth = 0
+    for number, (text, code) in enumerate(zip(raw, strip_comments(raw)), start=1):
+        stripped = code.strip()
+        if not stripped:
+            continue
+        word = re.match(r"[`\w]*", stripped).group()
+        in_generate = (in_generate or word == "generate") and word != "endgenerate"
+        depth += depth_change(code)
+
+        # Skip the rest of a declaration, an instance or a loop header
+        if skip:
+            if depth <= 0 and (skip == "balance" or stripped.endswith(";")):
+                skip = None
+            continue
+
+        # Follow a statement onto its next lines
+        if pending:
+            lines.append(dict(file=path, line=number, text=text, code=code, spans=[(0, len(code))],
+                              conditions=[], stuck=None, control=lines[-1]["control"]))
+            if depth <= 0 and (pending == "balance" or stripped.endswith(";")):
+                pending = None
+            continue
+
+        depth = depth_change(code)
+        declared = word in DECLARATIONS and not (word == "wire" and "=" in stripped)
+        instance = re.match(r"[A-Za-z_]\w*\s*(#|[A-Za-z_]\w*\s*\()", stripped)
+        if declared or (instance and word not in KEYWORDS):
+            skip = None if stripped.endswith(";") and depth <= 0 else "semicolon"
+            continue
+        if word.startswith("`") or stripped[0] in ".)" or word in HEADERS - {"end", "else",
+                                                                            "begin"}:
+            skip = "balance" if depth > 0 else None
+            continue
+        parsed = parse_statement(code, in_generate)
+        if parsed is None:
+            continue
+        spans, conditions, stuck, control, pending = parsed
+        lines.append(dict(file=path, line=number, text=text, code=code, spans=spans,
+                          conditions=conditions, stuck=stuck, control=control))
+        if depth > 0 and not pending:
+            pending = "semicolon"
+    return lines
 
 
 # Fault operators
 
-def in_spans(token, spans):
-    return any(start <= token.start and token.end <= end for start, end in spans)
+def in_spans(token, line):
+    return any(start <= token[0] and token[1] <= end for start, end in line["spans"])
 
 
-def binary_at(tokens, index):
+def binary(tokens, index):
     return index > 0 and operand_end(tokens[index - 1])
 
 
+def swap_ops(line, pairs, need_binary=True):
+    tokens = tokenize(line["code"])
+    return [(t[0], t[1], pairs[t[2]]) for i, t in enumerate(tokens)
+            if t[2] in pairs and in_spans(t, line) and (binary(tokens, i) or not need_binary)]
+
+
 def op_invert_condition(line):
-    edits = []
-    for start, end in line["conditions"]:
-        inner = line["code"][start + 1:end - 1]
-        if RESET_CONDITION.fullmatch(line["code"][start:end]):
-            continue
-        edits.append((start, end, "(!(" + inner.strip() + "))"))
-    return edits
+    return [(start, end, "(!(" + line["code"][start + 1:end - 1].strip() + "))")
+            for start, end in line["conditions"]
+            if not RESET_CONDITION.fullmatch(line["code"][start:end])]
 
 
 def op_equality(line):
-    swap = {"==": "!=", "!=": "=="}
-    return [(t.start, t.end, swap[t.text]) for t in line["tokens"]
-            if t.text in swap and in_spans(t, line["spans"])]
+    return swap_ops(line, {"==": "!=", "!=": "=="}, need_binary=False)
 
 
 def op_relational(line):
-    swap = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}
-    tokens = line["tokens"]
-    return [(t.start, t.end, swap[t.text]) for i, t in enumerate(tokens)
-            if t.text in swap and in_spans(t, line["spans"]) and binary_at(tokens, i)]
+    return swap_ops(line, {"<": "<=", "<=": "<", ">": ">=", ">=": ">"})
 
 
 def op_and_or(line):
-    swap = {"&": "|", "|": "&", "&&": "||", "||": "&&"}
-    tokens = line["tokens"]
-    return [(t.start, t.end, swap[t.text]) for i, t in enumerate(tokens)
-            if t.text in swap and in_spans(t, line["spans"]) and binary_at(tokens, i)]
+    return swap_ops(line, {"&": "|", "|": "&", "&&": "||", "||": "&&"})
 
 
-def ternary_arms(tokens, index):
-    """Token ranges of the two arms of the ? at tokens[index], or None."""
-    depth = tokens[index].depth
-    nested = 0
-    colon = -1
+def operand_stop(tokens, index, level):
+    """Index of the token that ends the operand right of tokens[index]."""
+    depth = tokens[index][3]
     for later in range(index + 1, len(tokens)):
-        token = tokens[later]
-        if token.depth < depth:
-            return None
-        if token.depth > depth:
-            continue
-        if token.text == "?":
-            nested += 1
-        elif token.text == ":":
-            if nested == 0:
-                colon = later
-                break
-            nested -= 1
-        elif token.text in (";", ","):
-            return None
-    if colon < 0 or colon == index + 1:
-        return None
-    stop = -1
-    for later in range(colon + 1, len(tokens)):
-        token = tokens[later]
-        if token.depth < depth or (token.depth == depth and token.text in (";", ",")):
-            stop = later
-            break
-    if stop < 0 or stop == colon + 1:
-        return None
-    return (index + 1, colon), (colon + 1, stop)
+        text, other = tokens[later][2], tokens[later][3]
+        if other < depth or (other == depth and (text in ";," or (
+                PRECEDENCE.get(text, 99) <= level and binary(tokens, later)))):
+            return later
+    return len(tokens)
 
 
 def op_swap_ternary(line):
     edits = []
-    tokens = line["tokens"]
-    code = line["code"]
+    tokens = tokenize(line["code"])
     for index, token in enumerate(tokens):
-        if token.text != "?" or not in_spans(token, line["spans"]):
+        if token[2] != "?" or not in_spans(token, line):
             continue
-        arms = ternary_arms(tokens, index)
-        if not arms:
+        colon = operand_stop(tokens, index, 1)
+        if colon >= len(tokens) or tokens[colon][2] != ":" or colon == index + 1:
             continue
-        (first_start, first_stop), (second_start, second_stop) = arms
-        first = code[tokens[first_start].start:tokens[first_stop - 1].end]
-        second = code[tokens[second_start].start:tokens[second_stop - 1].end]
-        start = tokens[first_start].start
-        end = tokens[second_stop - 1].end
-        edits.append((start, end, second + " : " + first))
+        stop = operand_stop(tokens, colon, 0)
+        if stop == colon + 1 or stop >= len(tokens):
+            continue
+        first = line["code"][tokens[index + 1][0]:tokens[colon - 1][1]]
+        second = line["code"][tokens[colon + 1][0]:tokens[stop - 1][1]]
+        edits.append((tokens[index + 1][0], tokens[stop - 1][1], second + " : " + first))
     return edits
 
 
-def literal_value(text):
-    match = re.fullmatch(r"(\d[\d_]*)?'([sS]?)([bBoOdDhH])\s*([0-9a-fA-F_]+)", text)
-    if match:
-        base = {"b": 2, "o": 8, "d": 10, "h": 16}[match.group(3).lower()]
-        return match, int(match.group(4).replace("_", ""), base)
-    return None, None
-
-
-def format_literal(match, value):
-    digits = match.group(4).replace("_", "")
-    spec = {"b": "b", "o": "o", "d": "d", "h": "X" if digits != digits.lower() else "x"}
-    body = format(value, spec[match.group(3).lower()]).zfill(len(digits))
-    return f"{match.group(1) or ''}'{match.group(2)}{match.group(3)}{body}"
-
-
 def in_replication_count(tokens, index):
-    """Whether tokens[index] sits in the count of a replication such as {(W + 1) {1'b0}}."""
-    depth = tokens[index].depth
+    depth = tokens[index][3]
     for later in range(index + 1, len(tokens) - 1):
-        token = tokens[later]
-        if token.text in CLOSERS and token.depth < depth:
-            return token.text == ")" and tokens[later + 1].text == "{"
-        if token.text == "{" and token.depth == depth:
+        if tokens[later][2] in ")]}" and tokens[later][3] < depth:
+            return tokens[later][2] == ")" and tokens[later + 1][2] == "{"
+        if tokens[later][2] == "{" and tokens[later][3] == depth:
             return True
     return False
 
 
 def op_increment(line):
     edits = []
-    tokens = line["tokens"]
-    for index, token in enumerate(tokens[:-1]):
-        if token.text not in ("+", "-") or not in_spans(token, line["spans"]):
-            continue
-        if token.inside == "[" or in_replication_count(tokens, index):
-            continue
-        if not binary_at(tokens, index):
-            continue
+    tokens = tokenize(line["code"])
+    for index, (start, end, text, depth, inside) in enumerate(tokens[:-1]):
         after = tokens[index + 1]
-        following = tokens[index + 2] if index + 2 < len(tokens) else None
-        if following is not None and following.text in ("[", "(", "{"):
+        following = tokens[index + 2][2] if index + 2 < len(tokens) else ""
+        literal = LITERAL.fullmatch(after[2])
+        if (text not in "+-" or not in_spans(tokens[index], line) or inside == "["
+                or in_replication_count(tokens, index) or not binary(tokens, index)
+                or following in ("[", "(", "{") or not (after[2] == "1" or literal and int(
+                    literal.group(4).replace("_", ""), BASES[literal.group(3).lower()]) == 1)):
             continue
-        match, value = literal_value(after.text)
-        if after.text != "1" and not (match and value == 1):
-            continue
-        if token.text == "+":
-            zero = "0" if after.text == "1" else format_literal(match, 0)
-            edits.append((after.start, after.end, zero))
-            edits.append((token.start, token.end, "-"))
+        if text == "+":
+            zero = "0" if after[2] == "1" else flip(literal)
+            edits += [(after[0], after[1], zero), (start, end, "-")]
         else:
-            edits.append((token.start, token.end, "+"))
+            edits.append((start, end, "+"))
     return edits
+
+
+def flip(literal):
+    """The literal with bit 0 flipped, in its own base and width."""
+    digits = literal.group(4).replace("_", "")
+    base = literal.group(3).lower()
+    spec = {"b": "b", "o": "o", "d": "d", "h": "X" if digits != digits.lower() else "x"}[base]
+    body = format(int(digits, BASES[base]) ^ 1, spec).zfill(len(digits))
+    return f"{literal.group(1) or ''}'{literal.group(2)}{literal.group(3)}{body}"
 
 
 def op_constant_flip(line):
-    edits = []
-    for token in line["tokens"]:
-        if token.kind != "num" or not in_spans(token, line["spans"]):
-            continue
-        match, value = literal_value(token.text)
-        if match:
-            edits.append((token.start, token.end, format_literal(match, value ^ 1)))
-    return edits
+    return [(m.start(), m.end(), flip(m)) for m in LITERAL.finditer(line["code"])
+            if in_spans((m.start(), m.end()), line)]
 
 
 def op_drop_term(line):
     edits = []
-    tokens = line["tokens"]
+    tokens = tokenize(line["code"])
     for index, token in enumerate(tokens):
-        if token.text not in ("&", "|", "&&", "||") or not in_spans(token, line["spans"]):
+        if token[2] not in ("&", "|", "&&", "||") or not in_spans(token, line):
             continue
-        if not binary_at(tokens, index) or index + 1 >= len(tokens):
-            continue
-        level = PRECEDENCE[token.text]
-        stop = -1
-        for later in range(index + 1, len(tokens)):
-            other = tokens[later]
-            if other.depth < token.depth:
-                stop = later
-                break
-            if other.depth > token.depth:
-                continue
-            if other.text in (";", ","):
-                stop = later
-                break
-            if other.text in PRECEDENCE and PRECEDENCE[other.text] <= level and binary_at(
-                    tokens, later):
-                stop = later
-                break
-        if stop <= index + 1:
-            continue
-        end = tokens[stop - 1].end
-        if not any(start <= token.start and end <= limit for start, limit in line["spans"]):
-            continue
-        edits.append((token.start - (1 if line["code"][token.start - 1] == " " else 0), end, ""))
+        stop = operand_stop(tokens, index, PRECEDENCE[token[2]])
+        if binary(tokens, index) and index + 1 < stop < len(tokens) and in_spans((token[0], tokens[stop - 1][1]),
+                                                                   line):
+            start = token[0] - (line["code"][token[0] - 1] == " ")
+            edits.append((start, tokens[stop - 1][1], ""))
     return edits
 
 
@@ -569,19 +340,9 @@ def op_stuck_at(line):
 
 
 def op_index_bit(line):
-    edits = []
-    tokens = line["tokens"]
-    for index in range(1, len(tokens) - 2):
-        opener, number, closer = tokens[index], tokens[index + 1], tokens[index + 2]
-        if opener.text != "[" or closer.text != "]" or number.kind != "num":
-            continue
-        if not operand_end(tokens[index - 1]) or not in_spans(number, line["spans"]):
-            continue
-        if not re.fullmatch(r"\d+", number.text):
-            continue
-        value = int(number.text)
-        edits.append((number.start, number.end, str(value - 1 if value > 0 else value + 1)))
-    return edits
+    return [(m.start(1), m.end(1), str(int(m.group(1)) - 1 if int(m.group(1)) else 1))
+            for m in re.finditer(r"(?<=[\w\]])\[(\d+)\]", line["code"])
+            if in_spans((m.start(1), m.end(1)), line)]
 
 
 OPERATORS = [
@@ -598,32 +359,23 @@ OPERATORS = [
 ]
 
 
-def digest(line):
-    key = f"{line['file']}:{line['line']}:{line['text']}"
-    return int(hashlib.sha256(key.encode()).hexdigest(), 16)
-
-
 def choose_fault(line):
-    """Pick the operator and the site of one line, or None when no operator applies."""
+    """The operator and new text of one line, picked by a hash of its file, number and text."""
     choices = []
     for name, operator in OPERATORS:
-        edits = [e for e in operator(line) if apply_edit(line["text"], e) != line["text"]]
-        if edits:
-            choices.append((name, edits))
+        texts = [line["text"][:s] + r + line["text"][e:] for s, e, r in operator(line)]
+        texts = [t for t in texts if t != line["text"]]
+        if texts:
+            choices.append((name, texts))
     if not choices:
         return None
-    value = digest(line)
-    name, edits = choices[value % len(choices)]
-    edit = edits[(value // len(choices)) % len(edits)]
-    return name, apply_edit(line["text"], edit)
+    value = int(hashlib.sha256(f"{line['file']}:{line['line']}:{line['text']}".encode())
+                .hexdigest(), 16)
+    name, texts = choices[value % len(choices)]
+    return name, texts[(value // len(choices)) % len(texts)]
 
 
-def apply_edit(text, edit):
-    start, end, replacement = edit
-    return text[:start] + replacement + text[end:]
-
-
-# Table
+# Table and unit list
 
 def escape(text):
     return text.replace("\\", "\\\\").replace("\t", "\\t")
@@ -634,40 +386,53 @@ def unescape(text):
 
 
 def read_table(path):
-    header = []
-    rows = []
+    header, rows = [], []
     if not os.path.exists(path):
         return header, rows
     with open(path) as handle:
         for number, line in enumerate(handle.read().split("\n"), start=1):
-            if not line:
-                continue
             if line.startswith("#"):
                 header.append(line)
-                continue
-            fields = line.split("\t")
-            if fields == COLUMNS:
-                continue
-            if len(fields) != len(COLUMNS):
-                sys.exit(f"draw: {path}:{number}: expected {len(COLUMNS)} fields, "
-                         f"found {len(fields)}")
-            row = dict(zip(COLUMNS, fields))
-            row["old"] = unescape(row["old"])
-            row["new"] = unescape(row["new"])
-            rows.append(row)
+            elif line and line.split("\t") != COLUMNS:
+                fields = line.split("\t")
+                if len(fields) != len(COLUMNS):
+                    sys.exit(f"mutants: {path}:{number}: expected {len(COLUMNS)} fields, "
+                             f"found {len(fields)}")
+                rows.append(dict(zip(COLUMNS, fields), old=unescape(fields[7]),
+                                 new=unescape(fields[8])))
     return header, rows
 
 
 def write_table(path, header, rows):
-    lines = list(header or HEADER)
-    lines.append("\t".join(COLUMNS))
+    lines = list(header or HEADER) + ["\t".join(COLUMNS)]
     for row in rows:
         fields = dict(row, old=escape(row["old"]), new=escape(row["new"]))
         lines.append("\t".join(str(fields[c]) for c in COLUMNS))
-    temporary = path + ".tmp"
-    with open(temporary, "w") as handle:
+    with open(path + ".tmp", "w") as handle:
         handle.write("\n".join(lines) + "\n")
-    os.replace(temporary, path)
+    os.replace(path + ".tmp", path)
+
+
+def read_units(path):
+    """Unit name, its test and the file patterns of its RTL, one unit a line."""
+    units = {}
+    if not os.path.exists(path):
+        sys.exit(f"mutants: {path} is missing")
+    with open(path) as handle:
+        for number, line in enumerate(handle, start=1):
+            fields = line.split("#", 1)[0].split()
+            if fields and (len(fields) < 3 or not re.fullmatch(r"[a-z]+", fields[0])):
+                sys.exit(f"mutants: {path}:{number}: expected a unit, its test and file patterns")
+            if fields:
+                units[fields[0]] = {"test": fields[1], "patterns": fields[2:]}
+    return units
+
+
+def unit_files(root, unit):
+    found = set()
+    for pattern in unit["patterns"]:
+        found.update(os.path.relpath(p, root) for p in glob.glob(os.path.join(root, pattern)))
+    return sorted(found)
 
 
 def current_text(root, row):
@@ -680,221 +445,137 @@ def current_text(root, row):
     return lines[number - 1] if 0 < number <= len(lines) else None
 
 
-# Tests
-
-def list_words(root, test):
-    """Every word of the test's file lists, nested lists included, and its arguments."""
-    words = []
-    pending = list(reversed(regress.expand_lists(test)))
-    seen = set()
-    while pending:
-        word = pending.pop()
-        if word != "-f":
-            words.append(word)
-            continue
-        path = pending.pop()
-        words.append(path)
-        full = os.path.join(root, path)
-        if path in seen or not os.path.isfile(full):
-            continue
-        seen.add(path)
-        nested = []
-        with open(full) as handle:
-            for line in handle:
-                nested += line.split("//", 1)[0].split()
-        pending += list(reversed(nested))
-    return words + list(test["args"])
-
-
-def pick_tests(root, tests, overrides, top_test):
-    """The test named in each unit's rows."""
-    names = {t["name"] for t in tests}
-    if top_test is None:
-        top_test = next((t["name"] for t in tests if t["top"] == TOP_BENCH), None)
-    elif top_test not in names:
-        sys.exit(f"draw: top-level test {top_test} is not in the test list")
-    unit_tests = [t for t in tests if t["top"] != TOP_BENCH]
-    chosen = {}
-    for unit in UNITS:
-        if unit in overrides:
-            if overrides[unit] not in names:
-                sys.exit(f"draw: test {overrides[unit]} for {unit} is not in the test list")
-            chosen[unit] = overrides[unit]
-            continue
-
-        # Take the unit's own bench, else a unit bench that compiles the unit, else the top
-        own = re.compile(rf"tb_(gx_)?{unit}")
-        match = next((t["name"] for t in unit_tests if own.fullmatch(t["top"])), None)
-        if match is None:
-            match = next((t["name"] for t in unit_tests
-                          if f"rtl/gx_{unit}.v" in list_words(root, t)), None)
-        chosen[unit] = match or top_test
-        if chosen[unit] is None:
-            sys.exit(f"draw: no test of {unit} and no top-level test in the test list")
-        print(f"draw: {unit} rows run {chosen[unit]}", flush=True)
-    return chosen
+def mark_gone(root, rows):
+    gone = [r for r in rows if r["result"] not in RETIRED and current_text(root, r) != r["old"]]
+    for row in gone:
+        row["result"] = "line gone"
+    return gone
 
 
 # Draw
 
-def unit_files(root):
-    files = {}
-    for unit in UNITS:
-        names = sorted(
-            name for name in os.listdir(os.path.join(root, "rtl"))
-            if re.fullmatch(rf"gx_{unit}(_[a-z0-9]+)?\.v", name)
-        )
-        files[unit] = [os.path.join("rtl", name) for name in names]
-    return files
-
-
-def allocate(sizes, total):
-    """Share total among the units, a floor each and the rest by logic size."""
-    share = {unit: min(UNIT_FLOOR, sizes[unit]) for unit in UNITS}
-    rest = total - sum(share.values())
-    weight = sum(sizes.values())
-    exact = {unit: rest * sizes[unit] / weight for unit in UNITS}
-    for unit in UNITS:
+def first_shares(sizes):
+    """Rows of a first draw by unit and class: a floor each, the rest by size, half control."""
+    share = {unit: min(UNIT_FLOOR, size) for unit, size in sizes.items()}
+    exact = {u: (TOTAL - sum(share.values())) * s / sum(sizes.values()) for u, s in sizes.items()}
+    for unit in sizes:
         share[unit] += int(exact[unit])
-    order = sorted(UNITS, key=lambda u: (-(exact[u] - int(exact[u])), UNITS.index(u)))
-    for unit in order[:total - sum(share.values())]:
+    order = sorted(sizes, key=lambda u: (int(exact[u]) - exact[u], list(sizes).index(u)))
+    for unit in order[:TOTAL - sum(share.values())]:
         share[unit] += 1
-    return share
-
-
-def split_classes(share):
-    """Half control and half data, the odd ones alternating."""
-    targets = {}
-    extra_control = True
-    for unit in UNITS:
-        half = share[unit] // 2
-        control = half
-        if share[unit] % 2:
-            control += 1 if extra_control else 0
-            extra_control = not extra_control
-        targets[(unit, "control")] = control
-        targets[(unit, "data")] = share[unit] - control
-    return targets
+    need, extra_control = {}, True
+    for unit in sizes:
+        control = share[unit] // 2 + (share[unit] % 2 if extra_control else 0)
+        extra_control ^= share[unit] % 2 == 1
+        need[(unit, "control")], need[(unit, "data")] = control, share[unit] - control
+    return need
 
 
 def shuf(items, count, source):
     if count <= 0 or not items:
         return []
-    result = subprocess.run(
-        ["shuf", "-n", str(count), f"--random-source={source}"],
-        input="\n".join(items) + "\n", capture_output=True, text=True, check=False,
-    )
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input="\n".join(items) + "\n", capture_output=True, text=True)
     if result.returncode != 0:
         sys.exit(f"draw: shuf failed: {result.stderr.strip()}")
-    return [item for item in result.stdout.split("\n") if item]
+    return result.stdout.split()
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", default=ROOT, help="repository whose rtl/ is drawn from")
     parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
-    parser.add_argument("--tests", default=os.path.join(ROOT, "dv", "tests.list"))
+    parser.add_argument("--units", default=os.path.join(HERE, "units.list"))
     parser.add_argument("--random-source", default=os.path.join(HERE, "random_source.bin"))
-    parser.add_argument("--test", action="append", default=[], metavar="UNIT=NAME",
-                        help="test for a unit's rows when its own test is not found by top name")
-    parser.add_argument("--top-test", help="top-level test for units without a test of their own")
+    parser.add_argument("--unit", action="append", default=[],
+                        help="replace only this unit's retired rows (may be repeated)")
     parser.add_argument("--candidates", help="also write every candidate line to this file")
     args = parser.parse_args()
 
-    for path in (args.tests, args.random_source):
-        if not os.path.exists(path):
-            sys.exit(f"draw: {path} is missing")
-    overrides = dict(item.split("=", 1) for item in args.test)
-    tests = pick_tests(args.root, regress.load_tests(args.tests), overrides, args.top_test)
-
-    # Flag the rows whose line has changed
+    if not os.path.exists(args.random_source):
+        sys.exit(f"draw: {args.random_source} is missing")
+    units = read_units(args.units)
+    for name in args.unit:
+        if name not in units:
+            sys.exit(f"draw: unit {name} is not in {os.path.relpath(args.units)}")
     header, rows = read_table(args.table)
-    for row in rows:
-        if row["result"] in RETIRED:
-            continue
-        if current_text(args.root, row) != row["old"]:
-            row["result"] = "line gone"
-            print(f"draw: {row['id']} {row['file']}:{row['line']}: line gone", flush=True)
 
-    # Gather the candidate lines
+    # Flag rows whose line has changed
+    for row in mark_gone(args.root, rows):
+        print(f"draw: {row['id']} {row['file']}:{row['line']}: line gone", flush=True)
+
+    # Gather the candidate lines of every unit
     taken = {(r["file"], int(r["line"]), r["old"]) for r in rows}
-    pools = {}
-    sizes = {}
-    candidates = {}
-    for unit, paths in unit_files(args.root).items():
+    pools, sizes, faults = {}, {}, {}
+    for name, unit in units.items():
+        paths = unit_files(args.root, unit)
         if not paths:
-            sys.exit(f"draw: no RTL file of unit {unit}")
-        sizes[unit] = 0
-        for rel_path in paths:
-            for line in scan_file(os.path.join(args.root, rel_path), rel_path):
+            sys.exit(f"draw: no file matches {' '.join(unit['patterns'])} for unit {name}")
+        sizes[name] = 0
+        for path in paths:
+            for line in logic_lines(args.root, path):
                 fault = choose_fault(line)
                 if not fault:
                     continue
-                sizes[unit] += 1
-                key = f"{line['file']}:{line['line']}"
-                candidates[key] = (unit, line, fault)
-                if (line["file"], line["line"], line["text"]) not in taken:
-                    pools.setdefault((unit, line["class"]), []).append(key)
-        print(f"draw: {unit}: {sizes[unit]} candidate lines in {len(paths)} files", flush=True)
+                sizes[name] += 1
+                key = f"{path}:{line['line']}"
+                kind = "control" if line["control"] else "data"
+                faults[key] = (name, kind, line["text"], fault)
+                if (path, line["line"], line["text"]) not in taken:
+                    pools.setdefault((name, kind), []).append(key)
+        print(f"draw: {name}: {sizes[name]} candidate lines in {' '.join(paths)}", flush=True)
     if args.candidates:
         with open(args.candidates, "w") as handle:
-            for key, (unit, line, fault) in candidates.items():
-                handle.write("\t".join([key, unit, line["class"], fault[0], escape(line["text"]),
-                                        escape(fault[1])]) + "\n")
+            for key, (name, kind, text, (operator, new)) in faults.items():
+                handle.write("\t".join([key, name, kind, operator, escape(text), escape(new)]) + "\n")
 
-    # Share the missing rows out by unit and class
-    targets = split_classes(allocate(sizes, TOTAL))
-    live = [r for r in rows if r["result"] not in RETIRED]
-    need = {}
-    for key, target in targets.items():
-        have = sum(1 for r in live if (r["unit"], r["class"]) == key)
-        need[key] = max(0, target - have)
-    missing = TOTAL - len(live)
-    while sum(need.values()) > missing:
-        largest = max(need, key=lambda k: (need[k], -UNITS.index(k[0])))
-        need[largest] -= 1
-    for key in list(need):
-        other = (key[0], "data" if key[1] == "control" else "control")
-        short = need[key] - len(pools.get(key, []))
+    # Replace each retired row by one of its unit and class, or share out a first draw
+    if rows:
+        need = {}
+        for name in units:
+            owed = {}
+            for kind in ("control", "data"):
+                owed[kind] = sum(1 for r in rows[:TOTAL] if (r["unit"], r["class"]) == (name, kind))
+                owed[kind] -= sum(1 for r in rows if (r["unit"], r["class"]) == (name, kind)
+                                  and r["result"] not in RETIRED)
+            total = max(0, owed["control"] + owed["data"])
+            need[(name, "control")] = min(max(0, owed["control"]), total)
+            need[(name, "data")] = total - need[(name, "control")]
+    else:
+        need = first_shares(sizes)
+    need = {key: count for key, count in need.items()
+            if count > 0 and (not args.unit or key[0] in args.unit)}
+    for (name, kind), count in sorted(need.items()):
+        other = (name, "data" if kind == "control" else "control")
+        short = count - len(pools.get((name, kind), []))
         if short > 0:
-            print(f"draw: {key[0]} has only {len(pools.get(key, []))} {key[1]} lines left, "
-                  f"{short} move to {other[1]}", flush=True)
-            need[key] -= short
-            need[other] += short
+            print(f"draw: {name} has {short} {kind} lines too few, so {other[1]} lines stand in",
+                  flush=True)
+            need[(name, kind)] -= short
+            need[other] = need.get(other, 0) + short
 
-    # Draw with the fixed random source
-    drawn = []
-    for unit in UNITS:
-        for line_class in ("control", "data"):
-            keys = shuf(pools.get((unit, line_class), []), need[(unit, line_class)],
-                        args.random_source)
-            drawn += sorted(keys, key=lambda k: (k.split(":")[0], int(k.split(":")[1])))
-    if len(drawn) < missing:
-        sys.exit(f"draw: only {len(drawn)} lines for {missing} missing rows")
-
-    # Append the new rows
+    # Draw with the fixed random source and append
     number = max([int(r["id"][1:]) for r in rows] + [0])
-    for key in drawn:
-        unit, line, (operator, new_text) = candidates[key]
-        number += 1
-        rows.append({
-            "id": f"m{number:02d}",
-            "unit": unit,
-            "file": line["file"],
-            "line": str(line["line"]),
-            "class": line["class"],
-            "operator": operator,
-            "test": tests[unit],
-            "old": line["text"],
-            "new": new_text,
-            "result": "not run",
-        })
-        print(f"draw: m{number:02d} {unit:4} {line['class']:7} {operator:16} {key}", flush=True)
+    added = 0
+    for name in units:
+        for kind in ("control", "data"):
+            keys = shuf(pools.get((name, kind), []), need.get((name, kind), 0), args.random_source)
+            for key in sorted(keys, key=lambda k: (k.rsplit(":", 1)[0], int(k.rsplit(":", 1)[1]))):
+                unit, line_class, text, (operator, new) = faults[key]
+                number += 1
+                added += 1
+                path, line = key.rsplit(":", 1)
+                rows.append(dict(id=f"m{number:02d}", unit=unit, file=path, line=line,
+                                 **{"class": line_class}, operator=operator,
+                                 test=units[unit]["test"], old=text, new=new, result="not run"))
+                print(f"draw: m{number:02d} {unit:4} {line_class:7} {operator:16} {key}", flush=True)
     write_table(args.table, header, rows)
     live = [r for r in rows if r["result"] not in RETIRED]
     control = sum(1 for r in live if r["class"] == "control")
-    print(f"draw: {len(drawn)} rows added, {len(live)} live rows ({control} control, "
+    print(f"draw: {added} rows added, {len(live)} live rows ({control} control, "
           f"{len(live) - control} data), table {os.path.relpath(args.table)}", flush=True)
+    if len(live) != TOTAL:
+        sys.exit(f"draw: {len(live)} live rows, the campaign needs {TOTAL}")
 
 
 if __name__ == "__main__":
