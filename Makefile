@@ -9,6 +9,9 @@ JOBS         ?= $(shell nproc)
 TEST_ONLY    ?=
 MUTANTS_ONLY ?=
 UNIT         ?=
+
+# Start the longest test first, so that it does not finish last
+TEST_FIRST   ?= top_doclimit_full
 export SIM_TEMPLATE SIM_RANDOM_STATE
 
 .PHONY: all lint lint-verilator lint-slang test elab synth pnr formal mutants mutants-draw coverage clean
@@ -35,7 +38,7 @@ lint-slang:
 
 # Unit and top-level tests, directed and random on fixed seeds
 test:
-	python3 dv/regress.py --jobs $(JOBS) --only '$(TEST_ONLY)'
+	python3 dv/regress.py --jobs $(JOBS) --only '$(TEST_ONLY)' --first '$(TEST_FIRST)'
 
 # Synthesis reads the whole design and refuses latches, loops and bad nets
 elab:
@@ -55,7 +58,7 @@ synth:
 
 # Line and branch coverage of the RTL under Verilator, and the test plan's cover points
 coverage:
-	python3 dv/coverage/run_coverage.py --jobs $(JOBS)
+	python3 dv/coverage/run_coverage.py --jobs $(JOBS) --first '$(TEST_FIRST)'
 
 # Proofs of the properties that simulation misses most easily
 formal:

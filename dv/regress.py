@@ -161,6 +161,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--first", default="", help="regular expression on the names of tests "
+                        "to start first, the longest ones")
     parser.add_argument("--root", default=ROOT, help="tree to run the tests in")
     args = parser.parse_args()
 
@@ -172,6 +174,8 @@ def main():
         tests = [t for t in tests if re.search(args.only, t["name"])]
     if not tests:
         sys.exit("regress: no test selected")
+    if args.first:
+        tests.sort(key=lambda t: not re.search(args.first, t["name"]))
     known = load_known(os.path.join(root, args.known))
     build_dir = os.path.join(root, args.build_dir)
     os.makedirs(build_dir, exist_ok=True)

@@ -292,6 +292,8 @@ def main():
                         help="compiler processes of each Verilator build, by default --jobs")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per test run")
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--first", default="", help="regular expression on the names of tests "
+                        "to start first, the longest ones")
     args = parser.parse_args()
     builds = [b for b in args.builds.split(",") if b]
     args.build_jobs = args.build_jobs or args.jobs
@@ -315,6 +317,8 @@ def main():
                  and re.search(args.only, t["name"])]
         if not tests:
             raise Failure("no test selected")
+        if args.first:
+            tests.sort(key=lambda t: not re.search(args.first, t["name"]))
         exclusions = load_exclusions(os.path.join(ROOT, "dv", "coverage", "exclusions.txt"))
         say(f"{len(tests)} tests in the {', '.join(builds)} builds, {args.jobs} runs at a time")
 
