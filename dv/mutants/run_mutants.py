@@ -91,7 +91,7 @@ def run_test(copy, test, limit):
 
 # Equivalence proof
 
-def prove(copy, row, nets, limit):
+def prove(copy, row, nets, limit, jobs):
     """Prove the mutated module equal to the original in both builds with eqy."""
     with open(os.path.join(ROOT, row["file"])) as handle:
         module = re.search(r"^\s*module\s+(\w+)", handle.read(), re.M).group(1)
@@ -116,8 +116,9 @@ def prove(copy, row, nets, limit):
             handle.write("\n".join(job) + "\n")
         log = os.path.join(folder, "equivalence.log")
         with open(log, "w") as output:
-            process = subprocess.Popen(["eqy", "-f", "equivalence.eqy"], cwd=folder, stdout=output,
-                                       stderr=subprocess.STDOUT, start_new_session=True)
+            process = subprocess.Popen(["eqy", "--force", "--jobs", str(jobs), "equivalence.eqy"],
+                                       cwd=folder, stdout=output, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
             try:
                 code = process.wait(timeout=limit)
             except subprocess.TimeoutExpired:
@@ -131,7 +132,7 @@ def prove(copy, row, nets, limit):
 
 # One row
 
-def run_row(row, test, limit, build_dir, nets, proof_limit):
+def run_row(row, test, limit, build_dir, nets, proof_limit, jobs):
     if table.current_text(ROOT, row) != row["old"]:
         return "line gone", 0.0, f"{row['file']}:{row['line']} no longer holds the old text"
     copy = os.path.join(build_dir, row["id"])
@@ -149,7 +150,7 @@ def run_row(row, test, limit, build_dir, nets, proof_limit):
     if shutil.which("eqy") is None:
         return "survived", elapsed, "eqy, which proves equivalence, is not on PATH"
     began = time.time()
-    proved, detail = prove(copy, row, nets, proof_limit)
+    proved, detail = prove(copy, row, nets, proof_limit, jobs)
     return ("equivalent" if proved else "survived"), elapsed + time.time() - began, detail
 
 
@@ -236,7 +237,7 @@ def main():
             return row, ("cannot run", 0.0, f"test {row['test']} {problem}")
         try:
             result = run_row(row, tests[row["test"]], limit, build_dir, proofs.get(row["id"]),
-                             args.proof_timeout)
+                             args.proof_timeout, args.jobs)
         except (OSError, subprocess.SubprocessError) as error:
             result = ("cannot run", 0.0, f"runner error: {error}")
         if result[0] == "survived" and row["id"] in waivers:
