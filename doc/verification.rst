@@ -98,7 +98,12 @@ everything. A top-level test is chosen by ``+GX_TEST=name`` and seeded by
 A test prints its progress as it runs and ends with the line
 ``N passed, N failed``. The runner takes that line as the verdict, and any
 error, failed assertion, time-out or missing line fails the test. Tests that
-fail for a known reason are listed in ``dv/known_failures.list``.
+fail for a known reason are listed in ``dv/known_failures.list``. The runner
+prints each test as it finishes and ends with its own ``N passed, N failed``
+line, in which a known issue counts as neither. A test gets 1,200 s of wall
+clock. A log keeps its first 16 MiB and its last 200 lines, with a line that
+says how many were left out, because a failing assertion can print millions
+of lines.
 
 Tests
 -----
@@ -214,4 +219,16 @@ reports line and branch coverage of the RTL and the test plan's cover points
 (``dv/coverage/README.rst``, with every exclusion and its reason in
 ``dv/coverage/exclusions.txt``). ``make mutants`` applies each of the 30
 planted faults of ``dv/mutants/mutants.tsv`` to a copy of the RTL and runs
-the test named in its row (``dv/mutants/README.rst``).
+the test named in its row (``dv/mutants/README.rst``). When a change to the
+RTL retires rows, ``make mutants-draw UNIT=name`` draws their replacements.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the packages it needs, checks that every tool is on the
+path and runs lint, elab, test, mutants, formal and coverage. The proofs and
+the coverage run start first and go on beside lint, elab, test and then
+mutants, and each of the two busy lanes gets half the cores as ``JOBS``. Every
+line of output is marked with the name of its step. At the end the script
+prints each step's time and exit code and the total time, and it exits with 1
+when any step failed or left no status.
