@@ -109,6 +109,9 @@ def prove(copy, row, nets, limit, jobs):
         if nets:
             job += [f"[match {module}]"] + [f"{side}-nomatch {net}" for side in ("gold", "gate")
                                             for net in nets] + [""]
+        # Try Yosys' own solver on each partition first, because it proves most of them
+        # at a third of the cost of a SymbiYosys run, and leave the rest to SymbiYosys
+        job += ["[strategy sat]", "use sat", f"depth {PROOF_DEPTH}", ""]
         job += ["[strategy sby]", "use sby", f"depth {PROOF_DEPTH}", "engine smtbmc bitwuzla"]
         folder = os.path.join(copy, "proof_" + define.lower())
         os.makedirs(folder, exist_ok=True)
@@ -245,7 +248,9 @@ def main():
         return row, result
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(job, r) for r in active if r["id"] not in results]
+        # Start the rows with a proof first, because the proof is the longest part
+        order = sorted(active, key=lambda r: r["id"] not in proofs)
+        futures = [pool.submit(job, r) for r in order if r["id"] not in results]
         for future in as_completed(futures):
             row, result = future.result()
             results[row["id"]] = result
