@@ -101,9 +101,9 @@ error, failed assertion, time-out or missing line fails the test. Tests that
 fail for a known reason are listed in ``dv/known_failures.list``. The runner
 prints each test as it finishes and ends with its own ``N passed, N failed``
 line, in which a known issue counts as neither. A test gets 1,200 s of wall
-clock. A log keeps its first 16 MiB and its last 200 lines, with a line that
-says how many were left out, because a failing assertion can print millions
-of lines.
+clock. A log keeps its first 16 MiB and its last 64 KiB, with a line that says how
+many bytes were left out, because a failing assertion can print millions of
+lines.
 
 Tests
 -----

@@ -2,7 +2,6 @@
 """Regression runner for the unit and top-level tests."""
 
 import argparse
-import collections
 import os
 import re
 import shlex
@@ -16,7 +15,7 @@ from concurrent.futures import ThreadPoolExecutor, as_completed
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed\b", re.M)
 LOG_HEAD_BYTES = 16 << 20
-LOG_TAIL_LINES = 200
+LOG_TAIL_BYTES = 64 << 10
 
 
 def read_table(path):
@@ -104,36 +103,42 @@ def run_one(test, template, root, build_dir, timeout):
     start = time.time()
     # Run in a session of its own so that a time-out ends the whole process group
     process = subprocess.Popen(command, shell=True, cwd=root, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, errors="replace",
-                               start_new_session=True)
+                               stderr=subprocess.STDOUT, start_new_session=True)
     expired = threading.Event()
     timer = threading.Timer(timeout, stop, (process, expired))
     timer.start()
 
-    # Keep the head and the tail of a long log, because a failing check can print millions of lines
+    # Keep the head and the tail of a long log, because a failing check can print millions of
+    # lines. Read whole lines in large blocks, because line by line is too slow for such a log.
     summary = None
-    tail = collections.deque(maxlen=LOG_TAIL_LINES)
+    tail = pending = b""
     written = dropped = 0
-    with open(log_path, "w") as handle:
-        handle.write(f"# {command}\n")
-        for line in process.stdout:
-            match = SUMMARY.match(line)
-            if match:
-                summary = match.groups()
+    with open(log_path, "wb") as handle:
+        handle.write(f"# {command}\n".encode())
+        while True:
+            block = process.stdout.read1(1 << 20)
+            text = pending + block
+            cut = len(text) if not block else text.rfind(b"\n") + 1
+            lines, pending = text[:cut], text[cut:]
+            found = SUMMARY.findall(lines.decode(errors="replace"))
+            summary = found[-1] if found else summary
             if written < LOG_HEAD_BYTES:
-                handle.write(line)
-                written += len(line)
+                handle.write(lines)
+                written += len(lines)
             else:
-                dropped += len(tail) == tail.maxlen
-                tail.append(line)
+                dropped += len(lines)
+                tail = (tail + lines)[-LOG_TAIL_BYTES:]
+            if not block:
+                break
         code = process.wait()
         timer.cancel()
         if dropped:
-            handle.write(f"regress: {dropped} lines left out of this log\n")
-        handle.writelines(tail)
+            tail = tail[tail.find(b"\n") + 1:] if len(tail) == LOG_TAIL_BYTES else tail
+            handle.write(f"regress: {dropped - len(tail)} bytes left out of this log\n".encode())
+            handle.write(tail)
         if expired.is_set():
             code = None
-            handle.write(f"regress: wall-clock limit of {timeout} s reached\n")
+            handle.write(f"regress: wall-clock limit of {timeout} s reached\n".encode())
     elapsed = time.time() - start
     if code is None:
         verdict, why = "FAIL", f"wall-clock limit of {timeout} s reached"
