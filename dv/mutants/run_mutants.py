@@ -136,8 +136,6 @@ def prove(copy, row, nets, limit, jobs):
 # One row
 
 def run_row(row, test, limit, build_dir, nets, proof_limit, jobs):
-    if table.current_text(ROOT, row) != row["old"]:
-        return "line gone", 0.0, f"{row['file']}:{row['line']} no longer holds the old text"
     copy = os.path.join(build_dir, row["id"])
     make_copy(copy)
     apply_fault(copy, row)
@@ -235,6 +233,8 @@ def main():
 
     # Run the mutants
     def job(row):
+        if table.current_text(ROOT, row) != row["old"]:
+            return row, ("line gone", 0.0, f"{row['file']}:{row['line']} no longer holds the old text")
         problem, limit = base[row["test"]]
         if problem:
             return row, ("cannot run", 0.0, f"test {row['test']} {problem}")
