@@ -228,7 +228,9 @@ Continuous integration
 ``.ci/run`` installs the packages it needs, checks that every tool is on the
 path and runs lint, elab, test, mutants, formal and coverage. The proofs and
 the coverage run start first and go on beside lint, elab, test and then
-mutants, and each of the two busy lanes gets half the cores as ``JOBS``. Every
+mutants. The tests and the planted faults get half the cores as ``JOBS``
+and coverage gets all of them, so that coverage, the longest step, takes over
+the machine once the tests are done. Every
 line of output is marked with the name of its step. At the end the script
 prints each step's time and exit code and the total time, and it exits with 1
 when any step failed or left no status.

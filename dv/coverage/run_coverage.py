@@ -289,14 +289,14 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="runs at a time")
     parser.add_argument("--parallel-builds", type=int, default=2)
     parser.add_argument("--build-jobs", type=int, default=0,
-                        help="compiler processes of each Verilator build, by default --jobs")
+                        help="compiler processes of each Verilator build, by default half --jobs")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per test run")
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--first", default="", help="regular expression on the names of tests "
                         "to start first, the longest ones")
     args = parser.parse_args()
     builds = [b for b in args.builds.split(",") if b]
-    args.build_jobs = args.build_jobs or args.jobs
+    args.build_jobs = args.build_jobs or max(1, args.jobs // 2)
 
     # Share the compiled Verilator runtime between the models when ccache is there
     if shutil.which("ccache"):
