@@ -100,10 +100,11 @@ A test prints its progress as it runs and ends with the line
 error, failed assertion, time-out or missing line fails the test. Tests that
 fail for a known reason are listed in ``dv/known_failures.list``. The runner
 prints each test as it finishes and ends with its own ``N passed, N failed``
-line, in which a known issue counts as neither. A test gets 1,200 s of wall
-clock. A log keeps its first 16 MiB and its last 64 KiB, with a line that says how
-many bytes were left out, because a failing assertion can print millions of
-lines.
+line, in which a known issue counts as neither. It starts the tests named by
+``TEST_FIRST`` (``top_doclimit_full`` by default) ahead of the others, because
+they run longest. A test gets 1,200 s of wall clock. A log keeps its first
+16 MiB and its last 64 KiB, with a line that says how many bytes were left
+out, because a failing assertion can print millions of lines.
 
 Tests
 -----
@@ -228,9 +229,10 @@ Continuous integration
 ``.ci/run`` installs the packages it needs, checks that every tool is on the
 path and runs lint, elab, test, mutants, formal and coverage. The proofs and
 the coverage run start first and go on beside lint, elab, test and then
-mutants. The tests and the planted faults get half the cores as ``JOBS``
-and coverage gets all of them, so that coverage, the longest step, takes over
-the machine once the tests are done. Every
-line of output is marked with the name of its step. At the end the script
-prints each step's time and exit code and the total time, and it exits with 1
-when any step failed or left no status.
+mutants. The tests and the planted faults get half the cores as ``JOBS``, and
+coverage gets all of them, so that coverage, the longest step, takes over the
+machine once the tests are done. ``CI_JOBS`` sets that half when you share
+the machine. Every line of output is marked with the name of its step. At the
+end the script prints the wall-clock and CPU time and the exit code of each
+step and the total, and it exits with 1 when any step failed or left no
+status.
