@@ -506,11 +506,14 @@ def main():
 
     # Gather the candidate lines of every unit
     taken = {(r["file"], int(r["line"]), r["old"]) for r in rows}
-    pools, sizes, faults = {}, {}, {}
+    pools, sizes, faults, owner = {}, {}, {}, {}
     for name, unit in units.items():
         paths = unit_files(args.root, unit)
         if not paths:
             sys.exit(f"draw: no file matches {' '.join(unit['patterns'])} for unit {name}")
+        for path in paths:
+            if owner.setdefault(path, name) != name:
+                sys.exit(f"draw: {path} matches the patterns of {owner[path]} and {name}")
         sizes[name] = 0
         for path in paths:
             for line in logic_lines(args.root, path):
