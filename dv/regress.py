@@ -109,7 +109,7 @@ def run_one(test, template, root, build_dir, timeout):
     timer.start()
 
     # Keep the head and the tail of a long log, because a failing check can print millions of
-    # lines. Read whole lines in large blocks, because line by line is too slow for such a log.
+    # lines, and read the output in large blocks of whole lines
     summary = None
     tail = pending = b""
     written = dropped = 0
