@@ -8,11 +8,14 @@ import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed\b", re.M)
+LOG_HEAD_BYTES = 16 << 20
+LOG_TAIL_BYTES = 64 << 10
 
 
 def read_table(path):
@@ -81,6 +84,14 @@ def expand_args(test):
     return words
 
 
+def stop(process, expired):
+    expired.set()
+    try:
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
 def run_one(test, template, root, build_dir, timeout):
     log_path = os.path.join(build_dir, f"{test['name']}.log")
     command = template.format(
@@ -92,26 +103,51 @@ def run_one(test, template, root, build_dir, timeout):
     start = time.time()
     # Run in a session of its own so that a time-out ends the whole process group
     process = subprocess.Popen(command, shell=True, cwd=root, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
-    try:
-        output, _ = process.communicate(timeout=timeout)
-        code = process.returncode
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        output, _ = process.communicate()
-        output += f"\nregress: wall-clock limit of {timeout} s reached\n"
-        code = -1
+                               stderr=subprocess.STDOUT, start_new_session=True)
+    expired = threading.Event()
+    timer = threading.Timer(timeout, stop, (process, expired))
+    timer.start()
+
+    # Keep the head and the tail of a long log, because a failing check can print millions of
+    # lines, and read the output in large blocks of whole lines
+    summary = None
+    tail = pending = b""
+    written = dropped = 0
+    with open(log_path, "wb") as handle:
+        handle.write(f"# {command}\n".encode())
+        while True:
+            block = process.stdout.read1(1 << 20)
+            text = pending + block
+            cut = len(text) if not block else text.rfind(b"\n") + 1
+            lines, pending = text[:cut], text[cut:]
+            found = SUMMARY.findall(lines.decode(errors="replace"))
+            summary = found[-1] if found else summary
+            if written < LOG_HEAD_BYTES:
+                handle.write(lines)
+                written += len(lines)
+            else:
+                dropped += len(lines)
+                tail = (tail + lines)[-LOG_TAIL_BYTES:]
+            if not block:
+                break
+        code = process.wait()
+        timer.cancel()
+        if dropped:
+            tail = tail[tail.find(b"\n") + 1:] if len(tail) == LOG_TAIL_BYTES else tail
+            handle.write(f"regress: {dropped - len(tail)} bytes left out of this log\n".encode())
+            handle.write(tail)
+        if expired.is_set():
+            code = None
+            handle.write(f"regress: wall-clock limit of {timeout} s reached\n".encode())
     elapsed = time.time() - start
-    with open(log_path, "w") as handle:
-        handle.write(f"# {command}\n")
-        handle.write(output)
-    found = SUMMARY.findall(output)
-    if code != 0:
+    if code is None:
+        verdict, why = "FAIL", f"wall-clock limit of {timeout} s reached"
+    elif code != 0:
         verdict, why = "FAIL", f"exit code {code}"
-    elif not found:
+    elif summary is None:
         verdict, why = "FAIL", "no summary line"
     else:
-        passed, failed = (int(x) for x in found[-1])
+        passed, failed = (int(x) for x in summary)
         if failed:
             verdict, why = "FAIL", f"{passed} passed, {failed} failed"
         elif passed == 0:
@@ -130,6 +166,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--first", default="", help="regular expression on the names of tests "
+                        "to start first, the longest ones")
     parser.add_argument("--root", default=ROOT, help="tree to run the tests in")
     args = parser.parse_args()
 
@@ -141,6 +179,8 @@ def main():
         tests = [t for t in tests if re.search(args.only, t["name"])]
     if not tests:
         sys.exit("regress: no test selected")
+    if args.first:
+        tests.sort(key=lambda t: not re.search(args.first, t["name"]))
     known = load_known(os.path.join(root, args.known))
     build_dir = os.path.join(root, args.build_dir)
     os.makedirs(build_dir, exist_ok=True)
@@ -149,7 +189,7 @@ def main():
     results = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, t, args.template, root, build_dir, args.timeout) for t in tests]
-        for future in futures:
+        for future in as_completed(futures):
             name, verdict, why, elapsed, log_path = future.result()
             if verdict == "FAIL" and name in known:
                 verdict = "KNOWN"
