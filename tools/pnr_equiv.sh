@@ -31,13 +31,10 @@ done
 gatesyn ref --top "$top" $libs --ignore-assertions --findings "$work_dir/in/ref.findings" \
   -o "$work_dir/in/ref.v" -f "rtl/gx_$build.f"
 
-# Let x of the reference match anything only where the RTL itself gives x
-golden_x=free
-if grep -Eq '^(x|undriven|full_case|parallel_case)\b' "$work_dir/in/ref.findings"; then
-  golden_x=dont_care
-  echo "equivalence: the reference holds x, so golden_x is dont_care:"
-  grep -E '^(x|undriven|full_case|parallel_case)\b' "$work_dir/in/ref.findings"
-fi
+# Name every unknown value of the reference. The proof below still compares
+# them strictly, and the layout run fails the block for each one.
+grep -E '^(x|z|undriven|full_case|parallel_case)\b' "$work_dir/in/ref.findings" |
+  sed 's/^/equivalence: unknown in the reference: /' || true
 
 # Write the job and prove it
 cat > "$work_dir/job.yaml" <<JOB
@@ -48,7 +45,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$lib_yaml]
 mode: replace
-golden_x: $golden_x
+golden_x: free
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
