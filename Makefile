@@ -45,11 +45,15 @@ elab:
 	done
 	@echo "elab: no latch, loop, undriven or multiply driven net in $(BUILDS)"
 
-# Full-size synthesis and timing of the large build, and the lexer alone
+# Full-size synthesis and timing of the large build, whole and unit by unit
+SYNTH_BLOCKS := gx_xpf gx_ing gx_lex gx_sym gx_prd gx_nfa gx_stk gx_res gx_csr
 synth:
-	$(SYNTH_CMD) large gx_xpf $(BUILD_DIR)/synth
-	$(SYNTH_CMD) large gx_lex $(BUILD_DIR)/synth
-	python3 syn/report_synth.py
+	@for block in $(SYNTH_BLOCKS); do \
+	  echo "synth: $$block, large build"; \
+	  $(SYNTH_CMD) large $$block $(BUILD_DIR)/synth > $(BUILD_DIR)/synth_$$block.log 2>&1 || \
+	    { echo "synth: $$block failed, log $(BUILD_DIR)/synth_$$block.log"; exit 1; }; \
+	done
+	python3 syn/report_synth.py $(BUILD_DIR)/synth large
 
 # Line and branch coverage of the RTL under Verilator, and the test plan's cover points
 coverage:
@@ -59,9 +63,13 @@ coverage:
 formal:
 	python3 dv/formal/run_formal.py
 
-# Layout of the small build, unit by unit because it passes 40,000 cells
+# Layout of the small build whole, and of the large build at reduced sizes
+# whole or, past 40,000 cells, unit by unit (PNR_BUILD=large_pnr)
+PNR_BUILD ?= small
+PNR_UNITS ?=
 pnr:
-	python3 syn/pnr/run_pnr.py --build small --jobs 4
+	python3 syn/pnr/run_pnr.py --build $(PNR_BUILD) --cores 4 --units '$(PNR_UNITS)' \
+	  $(if $(filter large_pnr,$(PNR_BUILD)),--split-above 40000)
 
 # Planted one-line faults, each run against the test named in its row
 mutants:

@@ -1,10 +1,10 @@
 # Layout of gaur-xpf on ASAP7
 
-# Design, taken from the make command line for each block
+# Design and constraints, with the block named on the make command line
 export PLATFORM          = asap7
 export DESIGN_NAME      ?= gx_xpf
-export DESIGN_NICKNAME  ?= gx_xpf_small
-export SDC_FILE          = $(dir $(DESIGN_CONFIG))constraints.sdc
+export DESIGN_NICKNAME  ?= gx_xpf
+export SDC_FILE          = $(dir $(DESIGN_CONFIG))../gx_xpf.sdc
 
 # Time setup at the slow corner and hold at the fast one
 export CORNER            = WC
@@ -12,24 +12,21 @@ export CORNERS           = WC BC
 export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Memory macros of both builds
-GX_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
-            fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 \
-            fakeram7_64x28 fakeram_256x128 fakeram_256x64 fakeram_32x46 \
-            fakeram_512x8 fakeram_64x20 fakeram_64x22 fakeregfile_128x64 \
-            fakeregfile_32x46 fakeregfile_64x64
-export ADDITIONAL_LEFS   = $(foreach macro,$(GX_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS   = $(foreach macro,$(GX_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+# Memory macros, every shape that the wrappers can pick
+export ADDITIONAL_LEFS   = $(sort $(wildcard $(PLATFORM_DIR)/lef/fake*.lef))
+export ADDITIONAL_LIBS   = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fake*.lib))
 export GDS_ALLOW_EMPTY   = fake.*
-export MACRO_PLACE_HALO  = 2 2
+
+# Leave room beside each macro for the wires to its pins
+export MACRO_PLACE_HALO  = 4 4
 
 # Floorplan and placement
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY_LB_ADDON = 0.20
 export TNS_END_PERCENT   = 100
 
-# Put pins on every track, as the control unit has more pins than a
-# die of its area has second tracks
+# Put pins on every track, as a unit can have more pins than its die has
+# second tracks
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 
 # Time the reset once placement has buffered it, and repair hold in full
@@ -37,3 +34,6 @@ export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 export PRE_CTS_TCL       = $(dir $(DESIGN_CONFIG))reset_delays.tcl
 export POST_CTS_TCL      = $(dir $(DESIGN_CONFIG))hold_repair.tcl
 export HOLD_SLACK_MARGIN = 10
+
+# Report the figures that the layout run checks
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))figures.tcl

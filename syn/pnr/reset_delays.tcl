@@ -1,5 +1,6 @@
-# Reset input delays, added once placement has buffered the reset
+# Reset timing after placement
 
-# Time the synchronized reset like a data input
-set_input_delay -max 420 -clock clk [get_ports rst_n]
-set_input_delay -min 50 -clock clk [get_ports rst_n]
+# Read the constraints again with the reset timed, now that placement has
+# buffered its net
+set gx_reset_buffered 1
+source [file join [file dirname [info script]] .. gx_xpf.sdc]
