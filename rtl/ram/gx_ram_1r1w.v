@@ -13,8 +13,11 @@ module gx_ram_1r1w #(
     input  wire [WIDTH-1:0] wdata
 );
 
-  // Register file shapes, in the order of the generate case below
-  localparam MACRO_KINDS = 3;
+  // Register file shapes, in the order of the generate case below. The
+  // 128-word register file is left out because its signal pins sit beside
+  // the ends of its M4 power stripes, and the router cannot reach them
+  // without spacing faults.
+  localparam MACRO_KINDS = 2;
   localparam FLOP_BITS = 4096;
 
   // Count a macro as its area plus this much for halo and routing
@@ -24,9 +27,8 @@ module gx_ram_1r1w #(
     input integer kind;
     begin
       case (kind)
-        0: macro_depth = 128;
-        1: macro_depth = 32;
-        default: macro_depth = 64;
+        0: macro_depth = 64;
+        default: macro_depth = 32;
       endcase
     end
   endfunction
@@ -36,8 +38,7 @@ module gx_ram_1r1w #(
     begin
       case (kind)
         0: macro_width = 64;
-        1: macro_width = 46;
-        default: macro_width = 64;
+        default: macro_width = 46;
       endcase
     end
   endfunction
@@ -47,9 +48,8 @@ module gx_ram_1r1w #(
     input integer kind;
     begin
       case (kind)
-        0: macro_area = 275;
-        1: macro_area = 82;
-        default: macro_area = 229;
+        0: macro_area = 229;
+        default: macro_area = 82;
       endcase
     end
   endfunction
@@ -144,20 +144,7 @@ module gx_ram_1r1w #(
           // Write every bit; the mask is taken as active high
           case (KIND)
             0: begin : g_m
-              fakeregfile_128x64 u_macro (
-                  .rclk     (clk),
-                  .wclk     (clk),
-                  .ren_in   (gx_ram_ren),
-                  .wen_in   (gx_ram_wen),
-                  .raddr_in (gx_ram_ra),
-                  .waddr_in (gx_ram_wa),
-                  .wdata_in (gx_ram_d),
-                  .wmask_in ({MW{1'b1}}),
-                  .rdata_out(gx_ram_q)
-              );
-            end
-            1: begin : g_m
-              fakeregfile_32x46 u_macro (
+              fakeregfile_64x64 u_macro (
                   .rclk     (clk),
                   .wclk     (clk),
                   .ren_in   (gx_ram_ren),
@@ -171,7 +158,7 @@ module gx_ram_1r1w #(
             end
             default:
             begin : g_m
-              fakeregfile_64x64 u_macro (
+              fakeregfile_32x46 u_macro (
                   .rclk     (clk),
                   .wclk     (clk),
                   .ren_in   (gx_ram_ren),
