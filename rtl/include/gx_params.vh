@@ -1,5 +1,7 @@
 // Build selection
-`ifdef GX_BUILD_LARGE
+`ifdef GX_BUILD_LARGE_PNR
+`include "gx_params_large_pnr.vh"
+`elsif GX_BUILD_LARGE
 `include "gx_params_large.vh"
 `elsif GX_BUILD_SMALL
 `include "gx_params_small.vh"

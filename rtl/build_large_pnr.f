@@ -1,0 +1,3 @@
++define+GX_BUILD_LARGE
++define+GX_BUILD_LARGE_PNR
++incdir+rtl/include
