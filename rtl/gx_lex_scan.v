@@ -204,8 +204,17 @@ module gx_lex_scan #(
 
   assign gx_lex_scan_starts_now = gx_lex_scan_loop_valid ? gx_lex_scan_starts : 2'd0;
 
-  wire [STATE_W-1:0] gx_lex_scan_after =
-      gx_lex_scan_prefix_s2[GX_W-1][STATE_W*gx_lex_scan_state_q+:STATE_W];
+  // Select the state after the group with a one-hot AND-OR mux
+  reg [STATE_W-1:0] gx_lex_scan_after;
+  integer after_index;
+  always @(*) begin
+    gx_lex_scan_after = {STATE_W{1'b0}};
+    for (after_index = 0; after_index < STATES; after_index = after_index + 1) begin
+      gx_lex_scan_after = gx_lex_scan_after |
+          ({STATE_W{gx_lex_scan_state_q == after_index[STATE_W-1:0]}} &
+           gx_lex_scan_prefix_s2[GX_W-1][STATE_W*after_index+:STATE_W]);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -205,6 +205,7 @@ module gx_lex_tok #(
   integer slot_index;
   integer scan_index;
   integer shift_index;
+  integer source_index;
   always @(*) begin
     for (scan_index = 0; scan_index < GX_W; scan_index = scan_index + 1) begin
       gx_lex_tok_run_start[scan_index] =
@@ -242,10 +243,13 @@ module gx_lex_tok #(
       gx_lex_tok_slot_refmask[slot_index] = {GX_W{1'b0}};
       for (shift_index = 0; shift_index < GX_W; shift_index = shift_index + 1) begin
         gx_lex_tok_source = gx_lex_tok_start_at[IDX_W-1:0] + shift_index[IDX_W-1:0];
-        if (shift_index < gx_lex_tok_slot_nbytes[slot_index]) begin
-          gx_lex_tok_slot_data[slot_index][8*shift_index+:8] =
-              gx_lex_tok_data_s5[8*gx_lex_tok_source+:8];
-          gx_lex_tok_slot_refmask[slot_index][shift_index] = gx_lex_tok_refin_s5[gx_lex_tok_source];
+        for (source_index = 0; source_index < GX_W; source_index = source_index + 1) begin
+          if (shift_index < gx_lex_tok_slot_nbytes[slot_index] &&
+              gx_lex_tok_source == source_index[IDX_W-1:0]) begin
+            gx_lex_tok_slot_data[slot_index][8*shift_index+:8] =
+                gx_lex_tok_data_s5[8*source_index+:8];
+            gx_lex_tok_slot_refmask[slot_index][shift_index] = gx_lex_tok_refin_s5[source_index];
+          end
         end
       end
     end
@@ -472,9 +476,16 @@ module gx_lex_tok #(
   end
 
   // Place the exception at a byte of the group, or at the group end for EOF
-  wire [GX_OFF_W-1:0] gx_lex_tok_exc_off =
-      (gx_lex_tok_buf_exc_pos_q < GX_W) ?
-      gx_lex_tok_buf_off_q[gx_lex_tok_buf_exc_pos_q[IDX_W-1:0]] : gx_lex_tok_buf_end_off_q;
+  reg [GX_OFF_W-1:0] gx_lex_tok_exc_off;
+  integer exc_index;
+  always @(*) begin
+    gx_lex_tok_exc_off = gx_lex_tok_buf_end_off_q;
+    for (exc_index = 0; exc_index < GX_W; exc_index = exc_index + 1) begin
+      if (gx_lex_tok_buf_exc_pos_q == exc_index[POS_W-1:0]) begin
+        gx_lex_tok_exc_off = gx_lex_tok_buf_off_q[exc_index];
+      end
+    end
+  end
 
   wire gx_lex_tok_drain = gx_lex_tok_out_free & (|gx_lex_tok_pend_q);
   wire [SLOTS-1:0] gx_lex_tok_left = gx_lex_tok_pend_q & ~(gx_lex_tok_drain ? gx_lex_tok_pick :

@@ -343,10 +343,11 @@ module gx_prd_dec (
             gx_prd_drop_q   <= 1'b1;
             gx_prd_credit_q <= gx_prd_tag_open_q;
           end
-          if (gx_prd_event == GX_EV_STAG_NAME) gx_prd_tag_open_q <= 1'b1;
-          else if (gx_prd_event == GX_EV_STAG_CLOSE || gx_prd_event == GX_EV_STAG_EMPTY ||
-                   gx_prd_event == GX_EV_EXC || gx_prd_event == GX_EV_DOC_END)
-            gx_prd_tag_open_q <= 1'b0;
+          // Open on the tag name and close on the tag end, an exception or the document end
+          gx_prd_tag_open_q <= (gx_prd_event == GX_EV_STAG_NAME) ||
+              (gx_prd_tag_open_q && gx_prd_event != GX_EV_STAG_CLOSE &&
+               gx_prd_event != GX_EV_STAG_EMPTY && gx_prd_event != GX_EV_EXC &&
+               gx_prd_event != GX_EV_DOC_END);
         end
       end
     end

@@ -30,8 +30,9 @@ module gx_sym_fifo #(
     end else begin
       if (gx_sym_fifo_push) gx_sym_fifo_wptr_q <= gx_sym_fifo_wptr_q + 1'b1;
       if (gx_sym_fifo_pop) gx_sym_fifo_rptr_q <= gx_sym_fifo_rptr_q + 1'b1;
-      if (gx_sym_fifo_push && !gx_sym_fifo_pop) gx_sym_fifo_count <= gx_sym_fifo_count + 1'b1;
-      else if (gx_sym_fifo_pop && !gx_sym_fifo_push) gx_sym_fifo_count <= gx_sym_fifo_count - 1'b1;
+      // Add one on a push alone and all ones on a pop alone
+      gx_sym_fifo_count <= gx_sym_fifo_count +
+          {{AW{gx_sym_fifo_pop & ~gx_sym_fifo_push}}, gx_sym_fifo_pop ^ gx_sym_fifo_push};
     end
   end
 
