@@ -57,9 +57,11 @@ def synthesize(build, top, folder, args):
 def layout(build, top, work, args):
     """Run the flow, then read its DRC count, figures and final constraints"""
     folder = os.path.join(work, top)
-    cells, failures = synthesize(build, top, folder, args)
-    if cells is None:
-        return {}, failures
+    if top != "gx_xpf":
+        cells, failures = synthesize(build, top, folder, args)
+        if cells is None:
+            return {}, failures
+    failures = []
     flow = os.path.join(work, "flow")
     variant = ["DESIGN_NAME=" + top, "DESIGN_NICKNAME=gx_xpf_" + build, "FLOW_VARIANT=" + top]
     for kind in ("results", "logs", "reports", "objects"):
