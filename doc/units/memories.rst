@@ -69,6 +69,16 @@ routing that every macro adds. The first shape in the list wins a tie. The
 overhead term keeps the rule from picking dozens of small macros to save a
 few percent of area.
 
+``gx_ram_1r1w`` chooses between fakeregfile_64x64 and fakeregfile_32x46
+only. The 128-word register file is left out although it would halve the
+macro count of the deep memories. Its signal pins lie on M4 at the macro
+edge, each one M4 space from the end of a power stripe of the macro, so the
+router cannot reach them without spacing faults. In the small build's layout
+its 21 macros in gx_stk left 2,206 router DRC violations, nearly all on M4
+and V4 at those pins. The 64-word register file ends its stripes 96 nm inside
+the edge, and gx_stk routed with none once it was tiled from 42 of them
+(``make pnr PNR_UNITS=gx_stk``).
+
 Collisions in the register files
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -146,13 +156,13 @@ wrapper parameters with the rule above. The flop arrays are listed too.
    * - gx_stk
      - dedup table
      - 2 x 8,192 x 17
-     - fakeregfile_128x64, 64 x 1 each
-     - 128
+     - fakeregfile_64x64, 128 x 1 each
+     - 256
    * - gx_stk
      - state list
-     - 1 x 2,305 x 60
-     - fakeregfile_128x64, 19 x 1
-     - 19
+     - 2 x 1,153 x 60
+     - fakeregfile_64x64, 19 x 1 each
+     - 38
    * - gx_res
      - accept map
      - 1 x 4,096 x 32
@@ -169,8 +179,9 @@ wrapper parameters with the rule above. The flop arrays are listed too.
      - flops
      - 0
 
-The large build uses 272 macros: 120 fakeram7_2048x39, 4 fakeram_256x128,
-1 fakeram_256x64 and 147 fakeregfile_128x64.
+Synthesis of the large build (``make synth``) counts 419 macros: 120
+fakeram7_2048x39, 4 fakeram_256x128, 1 fakeram_256x64 and 294
+fakeregfile_64x64.
 
 .. list-table:: Small build
    :header-rows: 1
@@ -218,13 +229,13 @@ The large build uses 272 macros: 120 fakeram7_2048x39, 4 fakeram_256x128,
    * - gx_stk
      - dedup table
      - 2 x 1,024 x 17
-     - fakeregfile_128x64, 8 x 1 each
-     - 16
+     - fakeregfile_64x64, 16 x 1 each
+     - 32
    * - gx_stk
      - state list
-     - 1 x 577 x 24
-     - fakeregfile_128x64, 5 x 1
-     - 5
+     - 2 x 289 x 24
+     - fakeregfile_64x64, 5 x 1 each
+     - 10
    * - gx_res
      - accept map
      - 1 x 512 x 29
@@ -241,14 +252,18 @@ The large build uses 272 macros: 120 fakeram7_2048x39, 4 fakeram_256x128,
      - flops
      - 0
 
-The small build uses 50 macros.
+Synthesis of the small build (``make pnr``) counts 79 macros: 2
+fakeram7_2048x39, 8 fakeram7_256x256, 2 fakeram7_256x32, 4 fakeram7_128x64,
+2 fakeram_256x128, 19 fakeram_256x64 and 42 fakeregfile_64x64. The rows above
+add up to fewer, because they have not been worked out again since the NFA
+tables and the predicate values changed shape.
 
 The one-read one-write memories dominate the large build's count, because the
-deepest register file holds 128 words. The dedup table alone takes 128
+deepest register file in use holds 64 words. The dedup table alone takes 256
 macros with 47 of every 64 bits unused. Packing several entries into one
-64-bit word in ``gx_stk``, or a deeper register file macro, would cut that
-count. A deep bank also means a wide output mux: the dedup table's 64 banks
-feed a 64-way mux in front of ``rdata``.
+64-bit word in ``gx_stk`` would cut that count. A deep bank also means a wide
+output mux: each dedup table's 128 banks feed a 128-way mux in front of
+``rdata``.
 
 Testing
 -------
