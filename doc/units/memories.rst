@@ -255,8 +255,9 @@ fakeregfile_64x64.
 Synthesis of the small build (``make pnr``) counts 79 macros: 2
 fakeram7_2048x39, 8 fakeram7_256x256, 2 fakeram7_256x32, 4 fakeram7_128x64,
 2 fakeram_256x128, 19 fakeram_256x64 and 42 fakeregfile_64x64. The rows above
-add up to fewer, because they have not been worked out again since the NFA
-tables and the predicate values changed shape.
+add up to 71. The eight missing are in gx_nfa, where synthesis finds 8
+fakeram_256x64 and 8 fakeram7_256x256 for the headers and buckets, so the
+two gx_nfa rows are out of date.
 
 The one-read one-write memories dominate the large build's count, because the
 deepest register file in use holds 64 words. The dedup table alone takes 256
