@@ -1,3 +1,2 @@
-+define+GX_BUILD_LARGE
 +define+GX_BUILD_LARGE_PNR
-+incdir+rtl/include
+-f rtl/build_large.f
