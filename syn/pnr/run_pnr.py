@@ -104,6 +104,8 @@ def layout(build, top, work, args):
                f"{folder}.equiv.log", args.timeout + 600)
     unknowns = re.findall(r"^equivalence: unknown in the reference: (.*)$", text(f"{folder}.equiv.log"), re.M)
     figures["equivalence"] = "equal" if code == 0 else f"failed ({code})"
+    if "pulse guard on clocks and clears is off" in text(f"{folder}.equiv.log"):
+        figures["equivalence"] += ", no pulse guard"
     if code != 0:
         failures.append(f"equivalence ended with {code}, log {folder}.equiv.log")
     failures += [f"unknown value in the reference: {finding}" for finding in unknowns]
