@@ -1,0 +1,2 @@
++define+GX_BUILD_LARGE_PNR
+-f rtl/gx_large.f
