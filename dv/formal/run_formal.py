@@ -1,8 +1,7 @@
 #!/usr/bin/env python3
-"""Run every formal proof in dv/formal and summarize the results."""
+"""Run the formal proofs of dv/formal in parallel and summarize the results."""
 
 import argparse
-import configparser
 import glob
 import os
 import re
@@ -63,107 +62,106 @@ def task_option(lines, task, key):
     return value
 
 
-def list_proofs(pattern):
+def list_proofs():
+    # Every task of every .sby file here is one proof, named <file>_<task>
     proofs = []
     for path in sorted(glob.glob(os.path.join(HERE, "*.sby"))):
         unit = os.path.splitext(os.path.basename(path))[0]
         sections = read_sections(path)
-        tasks = sections.get("tasks", []) or [""]
-        for task in tasks:
+        for task in sections.get("tasks", []) or [""]:
             task = task.split()[0] if task else ""
-            name = f"{unit}_{task}" if task else unit
-            if pattern and not re.search(pattern, name):
-                continue
             options = sections.get("options", [])
-            engines = sections.get("engines", [])
             proofs.append({
-                "name": name,
+                "name": f"{unit}_{task}" if task else unit,
                 "sby": os.path.basename(path),
                 "task": task,
                 "mode": task_option(options, task, "mode") or "?",
                 "depth": task_option(options, task, "depth") or "20",
-                "engine": ", ".join(task_lines(engines, task)) or "?",
+                "engine": ", ".join(task_lines(sections.get("engines", []), task)) or "?",
             })
     return proofs
 
 
-def run_one(proof, build_dir, timeout):
-    report(f"formal: start {proof['name']} ({describe(proof)}, {proof['engine']})")
-    work = os.path.join(build_dir, proof["name"])
-    command = ["sby", "-f", proof["sby"], "-d", work]
-    if proof["task"]:
-        command.append(proof["task"])
-    log_path = os.path.join(build_dir, proof["name"] + ".log")
-    start = time.time()
-    with open(log_path, "w") as log:
-        child = subprocess.Popen(command, cwd=HERE, stdout=log, stderr=subprocess.STDOUT,
-                                 start_new_session=True)
-        try:
-            child.wait(timeout=timeout)
-            verdict = None
-        except subprocess.TimeoutExpired:
-            # Stop the solver processes of this proof only
-            os.killpg(child.pid, signal.SIGTERM)
-            child.wait()
-            verdict = "TIMEOUT"
-    seconds = time.time() - start
-    if verdict is None:
-        verdict = "ERROR"
-        status_path = os.path.join(work, "status")
-        if os.path.exists(status_path):
-            with open(status_path) as handle:
-                match = VERDICT.match(handle.read().strip())
-            if match:
-                verdict = match.group(1)
-    return verdict, seconds, log_path
-
-
 def describe(proof):
-    if proof["mode"] == "bmc":
-        return f"bmc depth {proof['depth']}"
-    if proof["mode"] == "cover":
-        return f"cover depth {proof['depth']}"
+    if proof["mode"] in ("bmc", "cover"):
+        return f"{proof['mode']} depth {proof['depth']}"
     if proof["mode"] == "prove":
         return "prove, unbounded"
     return proof["mode"]
 
 
+def run_one(proof, build_dir, timeout):
+    report(f"formal: start {proof['name']} ({describe(proof)}, {proof['engine']})")
+    work = os.path.join(build_dir, proof["name"])
+    command = ["sby", "-f", proof["sby"], "-d", work] + ([proof["task"]] if proof["task"] else [])
+    log_path = os.path.join(build_dir, proof["name"] + ".log")
+    start = time.time()
+    verdict = "ERROR"
+    with open(log_path, "w") as log:
+        child = subprocess.Popen(command, cwd=HERE, stdout=log, stderr=subprocess.STDOUT,
+                                 start_new_session=True)
+        try:
+            child.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            # Stop the solver processes of this proof only
+            os.killpg(child.pid, signal.SIGTERM)
+            child.wait()
+            verdict = "TIMEOUT"
+    if verdict != "TIMEOUT" and os.path.exists(os.path.join(work, "status")):
+        with open(os.path.join(work, "status")) as handle:
+            match = VERDICT.match(handle.read().strip())
+        if match:
+            verdict = match.group(1)
+    return verdict, time.time() - start, log_path
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("names", nargs="*", help="proofs to run by name (default: all)")
     parser.add_argument("--only", default="", help="regular expression on proof names")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per proof")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
+    parser.add_argument("--list", action="store_true", help="list the proofs and stop")
     args = parser.parse_args()
 
-    args.build = os.path.abspath(args.build)
-    os.makedirs(args.build, exist_ok=True)
-    proofs = list_proofs(args.only)
+    proofs = list_proofs()
+    unknown = sorted(set(args.names) - {proof["name"] for proof in proofs})
+    if unknown:
+        print(f"formal: no proof named {', '.join(unknown)}")
+        print("0 passed, 1 failed")
+        return 1
+    proofs = [proof for proof in proofs if (not args.names or proof["name"] in args.names)
+              and re.search(args.only, proof["name"])]
+    if args.list:
+        for proof in proofs:
+            print(f"{proof['name']:<20} {describe(proof):<18} {proof['sby']}")
+        return 0
     if not proofs:
         print("formal: no proof matched")
         print("0 passed, 1 failed")
         return 1
 
+    build = os.path.abspath(args.build)
+    os.makedirs(build, exist_ok=True)
     print(f"formal: {len(proofs)} proof(s), {args.jobs} at a time, {args.timeout} s limit each",
           flush=True)
 
-    passed = 0
-    failed = 0
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, proof, args.build, args.timeout): proof
-                   for proof in proofs}
+    passed = failed = 0
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(run_one, proof, build, args.timeout): proof for proof in proofs}
         for future in as_completed(futures):
             proof = futures[future]
             try:
                 verdict, seconds, log_path = future.result()
             except OSError as error:
                 report(f"formal: {proof['name']} could not run: {error}")
-                verdict, seconds, log_path = "ERROR", 0.0, os.path.join(args.build, proof["name"])
-            # Count only a full pass; anything undecided or broken is a failure
+                verdict, seconds, log_path = "ERROR", 0.0, os.path.join(build, proof["name"])
+            # Count only a full pass, so an undecided, broken or stopped proof fails
             good = verdict == "PASS"
             passed += good
             failed += not good
-            line = f"{verdict:<8} {proof['name']:<16} {describe(proof):<18} {seconds:7.1f} s"
+            line = f"{verdict:<8} {proof['name']:<20} {describe(proof):<18} {seconds:7.1f} s"
             if not good:
                 line += f"  log {os.path.relpath(log_path, ROOT)}"
             report(line)

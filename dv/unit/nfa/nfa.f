@@ -10,3 +10,4 @@ rtl/gx_stk.v
 dv/checkers/gx_nfa_chk.sv
 dv/checkers/gx_stk_chk.sv
 dv/unit/nfa/tb_gx_nfa.sv
+dv/formal/gx_nfa_props_sva.sv

@@ -10,3 +10,4 @@ rtl/ram/gx_ram_1r1w.v
 -f rtl/ram/models.f
 dv/checkers/gx_sym_chk.sv
 dv/unit/sym/tb_gx_sym.sv
+dv/formal/gx_sym_props_sva.sv

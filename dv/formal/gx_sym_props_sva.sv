@@ -1,0 +1,152 @@
+// Resolver tag stack properties
+module gx_sym_props_sva #(
+    parameter int DEPTH   = 64,
+    parameter int DEPTH_W = 7,
+    parameter int ID_W    = 51
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               gx_sym_res_valid,
+    input logic               gx_sym_res_pop,
+    input logic [        3:0] gx_sym_res_event,
+    input logic [   ID_W-1:0] gx_sym_id,
+    input logic [   ID_W-1:0] gx_sym_top_id,
+    input logic [DEPTH_W-1:0] gx_sym_depth_q,
+    input logic               gx_sym_stk_req,
+    input logic               gx_sym_stk_we,
+    input logic [DEPTH_W-2:0] gx_sym_stk_addr,
+    input logic               gx_sym_do_pop,
+    input logic               gx_sym_oq_push,
+    input logic [        3:0] gx_sym_oq_event,
+    input logic               gx_sym_credit_ret
+);
+
+  localparam logic [3:0] EV_STAG_NAME = 4'd1;
+  localparam logic [3:0] EV_STAG = 4'd2;
+  localparam logic [3:0] EV_ATTR_NAME = 4'd3;
+  localparam logic [3:0] EV_STAG_EMPTY = 4'd6;
+  localparam logic [3:0] EV_ETAG = 4'd7;
+  localparam logic [3:0] EV_DOC_END = 4'd8;
+  localparam logic [3:0] EV_EXC = 4'd9;
+  localparam logic [DEPTH_W-1:0] FULL = DEPTH_W'(DEPTH);
+
+  // Classify the item that the check stage takes
+  wire fire = gx_sym_res_valid && gx_sym_res_pop;
+  wire is_start = gx_sym_res_event inside {EV_STAG_NAME, EV_STAG};
+  wire is_etag = gx_sym_res_event == EV_ETAG;
+
+  // Follow the document as the specification describes it, with the identity pushed at
+  // every level. Only the duplicate attribute verdict is taken from the design.
+  logic               model_drop;
+  logic [DEPTH_W-1:0] model_depth;
+  logic [   ID_W-1:0] shadow_id   [1:DEPTH];
+  logic               credit_due;
+  logic               restarted;
+  wire                dropped = model_drop && gx_sym_res_event != EV_DOC_END;
+  wire own_exc = fire && !dropped && gx_sym_oq_push && gx_sym_oq_event == EV_EXC &&
+      gx_sym_res_event != EV_EXC;
+  wire restart = fire && !dropped && (gx_sym_res_event inside {EV_DOC_END, EV_EXC} || own_exc);
+  wire [ID_W-1:0] top_shadow = (model_depth == '0) ? '0 : shadow_id[model_depth];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_drop  <= 1'b0;
+      model_depth <= '0;
+      credit_due  <= 1'b0;
+      restarted   <= 1'b0;
+    end else begin
+      if (restart) begin
+        model_depth <= '0;
+        model_drop  <= gx_sym_res_event != EV_DOC_END;
+      end else if (fire && !dropped) begin
+        if (is_start) begin
+          model_depth <= model_depth + 1'b1;
+          shadow_id[model_depth+1'b1] <= gx_sym_id;
+        end
+        if (is_etag || (gx_sym_res_event == EV_STAG_EMPTY && model_depth != '0))
+          model_depth <= model_depth - 1'b1;
+      end
+      credit_due <= fire && is_start && (dropped || model_depth == FULL);
+      restarted  <= restart;
+    end
+  end
+
+  // Check that every item but a dropped one goes out
+  dropped_items_stay :
+  assert property (@(posedge clk) disable iff (!rst_n) fire && dropped |-> !gx_sym_oq_push);
+
+  kept_items_leave :
+  assert property (@(posedge clk) disable iff (!rst_n) fire && !dropped |-> gx_sym_oq_push);
+
+  // Check that the stack depth follows the token stream
+  depth_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) gx_sym_depth_q == model_depth);
+
+  depth_zero_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   restarted || model_drop |-> gx_sym_depth_q == '0);
+
+  // Check a push for every start tag kept below the limit, at the level it opens
+  push_per_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (gx_sym_stk_req && gx_sym_stk_we) ==
+                   (fire && !dropped && is_start && model_depth != FULL));
+
+  push_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gx_sym_stk_req && gx_sym_stk_we |->
+                   gx_sym_stk_addr == model_depth[DEPTH_W-2:0]);
+
+  // Check a pop for every end tag that matched and every empty element
+  pop_per_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gx_sym_do_pop == (fire && !dropped && !own_exc && model_depth != '0 &&
+                                     (is_etag || gx_sym_res_event == EV_STAG_EMPTY)));
+
+  // Check that an end tag is compared with the identity its start tag pushed
+  etag_operand :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fire && !dropped && is_etag && model_depth != '0 |->
+                   gx_sym_top_id == top_shadow);
+
+  etag_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fire && !dropped && is_etag |->
+                   own_exc == (model_depth == '0 || gx_sym_id != top_shadow));
+
+  // Check the depth limit and that only names raise exceptions here
+  depth_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fire && !dropped && is_start |-> own_exc == (model_depth == FULL));
+
+  exc_on_names_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   own_exc |-> is_start || is_etag || gx_sym_res_event == EV_ATTR_NAME);
+
+  // Check a credit for every start tag that is dropped or overflows
+  credit_per_lost_start :
+  assert property (@(posedge clk) disable iff (!rst_n) gx_sym_credit_ret == credit_due);
+
+endmodule
+
+bind gx_sym_check gx_sym_props_sva #(
+    .DEPTH  (GX_DEPTH),
+    .DEPTH_W(GX_DEPTH_W),
+    .ID_W   (GX_SYM_ID_W)
+) u_gx_sym_props_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .gx_sym_res_valid (gx_sym_res_valid),
+    .gx_sym_res_pop   (gx_sym_res_pop),
+    .gx_sym_res_event (gx_sym_res_event),
+    .gx_sym_id        (gx_sym_id),
+    .gx_sym_top_id    (gx_sym_top_id),
+    .gx_sym_depth_q   (gx_sym_depth_q),
+    .gx_sym_stk_req   (gx_sym_stk_req),
+    .gx_sym_stk_we    (gx_sym_do_push),
+    .gx_sym_stk_addr  (gx_sym_stk_addr),
+    .gx_sym_do_pop    (gx_sym_do_pop),
+    .gx_sym_oq_push   (gx_sym_oq_push),
+    .gx_sym_oq_event  (gx_sym_oq_wdata[GX_SYM_OQ_EVENT+:4]),
+    .gx_sym_credit_ret(gx_sym_credit_ret)
+);
