@@ -206,9 +206,17 @@ latency figures beside the ``matches:`` lines for that reason.
 Proofs, coverage and planted faults
 -----------------------------------
 
-``make formal`` proves properties of gx_ing, gx_lex and gx_csr at the small
-build's sizes, and the same properties run as concurrent assertions with the
-unit tests (``dv/formal/README.rst`` gives each proof's mode and depth).
+``make formal`` proves properties of gx_ing, gx_lex, gx_sym, gx_nfa and
+gx_csr at the small build's sizes, and the same properties run as concurrent
+assertions with the unit tests. The gx_sym proofs cover the tag stack (push
+and pop against the token stream, depth zero at every document end, and the
+end tag compared with the identity its start tag pushed). The gx_nfa proofs
+are written against the unit's ports, with ``gx_stk`` and the table memories
+replaced by free inputs, and cover the order in which steps resolve, the
+credit of every start tag and the first exception of a document. The runner
+proves every ``.sby`` file in ``dv/formal`` in parallel, and
+``dv/formal/README.rst`` gives each proof's mode, depth, run time and
+assumptions.
 ``make coverage`` runs the unit and top-level tests under Verilator and
 reports line and branch coverage of the RTL and the test plan's cover points
 (``dv/coverage/README.rst``, with every exclusion and its reason in

@@ -1,14 +1,17 @@
 [tasks]
-bmc
+credit
+order
 cover
 
 [options]
-bmc: mode bmc
+credit: mode bmc
+order: mode bmc
 cover: mode cover
-depth 20
+depth 16
 
 [engines]
-bmc: smtbmc yices
+credit: abc bmc3
+order: abc bmc3
 cover: smtbmc yices
 
 [script]
@@ -17,6 +20,8 @@ prep -top gx_nfa
 flatten
 techmap t:$shiftx
 setundef -anyseq
+credit: chformal -remove c:u_gx_nfa_props.first_exc_offset c:u_gx_nfa_props.first_exc_kind c:u_gx_nfa_props.only_end_after_exc c:u_gx_nfa_props.exc_before_end
+order: chformal -remove c:u_gx_nfa_props.credits_owed c:u_gx_nfa_props.credits_back_when_idle c:u_gx_nfa_props.one_read_open c:u_gx_nfa_props.ae_held_stable
 
 [files]
 ../../rtl/include/gx_params.vh

@@ -12,7 +12,7 @@ cover: depth 20
 
 [engines]
 prove: abc pdr
-bmc: smtbmc yices
+bmc: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
@@ -22,7 +22,8 @@ flatten
 techmap t:$shiftx
 setundef -anyseq
 prove: chformal -remove c:u_gx_sym_props.etag_operand c:u_gx_sym_props.etag_verdict
-bmc: chformal -remove -assert c:* c:u_gx_sym_props.etag_operand c:u_gx_sym_props.etag_verdict %d
+~bmc: chformal -remove c:u_gx_sym_props.id_one_bit
+bmc: chformal -remove -assert c:* c:u_gx_sym_props.etag_operand c:u_gx_sym_props.etag_verdict %u %d
 
 [files]
 ../../rtl/include/gx_params.vh

@@ -38,6 +38,12 @@ module gx_sym_props #(
   witness_in_range :
   assume property (@(posedge clk) witness_level != '0 && witness_level <= FULL);
 
+  // Let identities differ in their lowest bit only. The unit only stores, moves and compares
+  // identities, so a wrong entry still shows as a wrong bit when the solver gives the witness
+  // level's identity a value of its own.
+  id_one_bit :
+  assume property (@(posedge clk) gx_sym_id[ID_W-1:1] == '0);
+
   // Reset once at the start of the trace
   logic started = 1'b0;
   always @(posedge clk) started <= 1'b1;
