@@ -7,7 +7,9 @@ cover
 credit: mode bmc
 order: mode bmc
 cover: mode cover
-depth 16
+credit: depth 16
+order: depth 15
+cover: depth 16
 
 [engines]
 credit: abc bmc3

@@ -69,13 +69,14 @@ module gx_nfa_props_sva #(
   // idle. A document whose steps were answered while the map was lost is marked unsure.
   // verilog_format: off
   start_t starts[$];
+  int     start_docs[$];
   exc_t   expected[int];
   bit     unsure[int];
   bit     exc_sent[int];
   // verilog_format: on
   int     mapped;
+  int     credited;
   bit     lost;
-  int     first_doc;
   int     te_doc;
   int     ae_doc;
 
@@ -90,9 +91,10 @@ module gx_nfa_props_sva #(
       expected.delete();
       unsure.delete();
       exc_sent.delete();
+      start_docs.delete();
       mapped    <= 0;
+      credited  <= 0;
       lost      <= 1'b0;
-      first_doc <= 0;
       te_doc    <= 0;
       ae_doc    <= 0;
     end else begin
@@ -106,6 +108,8 @@ module gx_nfa_props_sva #(
       // Expect the upstream exception unless a failing step comes first
       if (te_take && gx_prd_te_kind == TE_EXC && !expected.exists(te_doc))
         expected[te_doc] = '{1'b0, gx_prd_te_off, gx_prd_te_status, gx_prd_te_code};
+      if (start_in) start_docs.push_back(te_doc);
+      if (gx_nfa_credit_ret) credited <= credited + 1;
       if (start_in && !gx_prd_te_empty) begin
         starts.push_back('{te_doc, gx_prd_te_off});
         if (lost) unsure[te_doc] = 1'b1;
@@ -115,7 +119,8 @@ module gx_nfa_props_sva #(
       // Take the first failing step while the map holds
       if (gx_stk_cm_valid && !lost) begin
         if (gx_stk_cm_ovf && mapped < starts.size()) begin
-          start_t failed = starts[mapped];
+          start_t failed;
+          failed = starts[mapped];
           if (!expected.exists(failed.doc) || !expected[failed.doc].step ||
               expected[failed.doc].off > failed.off)
             expected[failed.doc] = '{1'b1, failed.off, ST_OVERFLOW, OVF_ACTIVE};
@@ -125,9 +130,15 @@ module gx_nfa_props_sva #(
         mapped <= mapped + 1;
       end
 
-      // A table fault fails a step that the map cannot name
+      // A table fault fails a step that the map cannot name. Steps resolve and return their
+      // credits in order until then, so the step lies in a document whose credits are not all
+      // back.
       if (gx_nfa_table_fault && !lost) begin
-        for (int doc = first_doc; doc <= te_doc; doc++) unsure[doc] = 1'b1;
+        int oldest;
+        oldest = te_doc;
+        if (credited > 0 && credited <= start_docs.size()) oldest = start_docs[credited-1];
+        else if (start_docs.size() != 0) oldest = start_docs[0];
+        for (int doc = oldest; doc <= te_doc; doc++) unsure[doc] = 1'b1;
         lost <= 1'b1;
       end
 
@@ -136,9 +147,10 @@ module gx_nfa_props_sva #(
 
       if (gx_nfa_idle) begin
         starts.delete();
-        mapped    <= 0;
-        lost      <= 1'b0;
-        first_doc <= te_doc;
+        start_docs.delete();
+        mapped   <= 0;
+        credited <= 0;
+        lost     <= 1'b0;
       end
     end
   end
@@ -147,7 +159,10 @@ module gx_nfa_props_sva #(
   wire known = !unsure.exists(ae_doc);
   wire due = expected.exists(ae_doc);
   exc_t want;
-  always_comb want = due ? expected[ae_doc] : '{1'b0, '0, 2'd0, 4'd0};
+  always_comb begin
+    want = '{1'b0, '0, 2'd0, 4'd0};
+    if (expected.exists(ae_doc)) want = expected[ae_doc];
+  end
 
   // Check that a stalled accept event is held
   ae_held_stable :
