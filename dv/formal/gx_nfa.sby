@@ -7,8 +7,8 @@ cover
 credit: mode bmc
 order: mode bmc
 cover: mode cover
-credit: depth 16
-order: depth 15
+credit: depth 18
+order: depth 16
 cover: depth 16
 
 [engines]

@@ -1,29 +1,33 @@
 [tasks]
 prove
-bmc
+etag
 cover
 
 [options]
 prove: mode prove
-bmc: mode bmc
-bmc: depth 40
+etag: mode prove
 cover: mode cover
 cover: depth 20
 
 [engines]
 prove: abc pdr
-bmc: smtbmc bitwuzla
+etag: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -DGX_BUILD_SMALL -I. gx_ram_1rw.v gx_sym_fifo.v gx_sym_check.v gx_sym_props.sv --top gx_sym_check
-prep -top gx_sym_check
+prove: read_slang -DGX_BUILD_SMALL -I. gx_ram_1rw.v gx_sym_fifo.v gx_sym_check.v gx_sym_props.sv --top gx_sym_check
+prove: prep -top gx_sym_check
+~prove: read_slang -DGX_BUILD_SMALL -I. gx_ram_1rw.v gx_sym_fifo.v gx_sym_check.v gx_sym_props.sv gx_sym_narrow.sv --top gx_sym_narrow
+~prove: prep -top gx_sym_narrow
 flatten
 techmap t:$shiftx
+setundef -undriven -anyseq
+~prove: memory_map
+~prove: setundef -zero -init
 setundef -anyseq
-prove: chformal -remove c:u_gx_sym_props.etag_operand c:u_gx_sym_props.etag_verdict
-~bmc: chformal -remove c:u_gx_sym_props.id_one_bit
-bmc: chformal -remove -assert c:* c:u_gx_sym_props.etag_operand c:u_gx_sym_props.etag_verdict %u %d
+~prove: opt -full
+prove: chformal -remove c:*u_gx_sym_props.etag_operand c:*u_gx_sym_props.etag_verdict
+etag: chformal -remove -assert c:* c:*u_gx_sym_props.etag_operand c:*u_gx_sym_props.etag_verdict %u %d
 
 [files]
 ../../rtl/include/gx_params.vh
@@ -35,3 +39,4 @@ bmc: chformal -remove -assert c:* c:u_gx_sym_props.etag_operand c:u_gx_sym_props
 ../../rtl/gx_sym_fifo.v
 ../../rtl/gx_sym_check.v
 gx_sym_props.sv
+gx_sym_narrow.sv

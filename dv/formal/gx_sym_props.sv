@@ -30,19 +30,14 @@ module gx_sym_props #(
   localparam logic [3:0] EV_EXC = 4'd9;
   localparam logic [DEPTH_W-1:0] FULL = DEPTH_W'(DEPTH);
 
-  // Choose one stack level as the witness. The flop has no initial value and holds it, so the
-  // solver may pick any level at the start of the trace.
+  // Choose one stack level as the witness. It is left undriven, so it is a free input, and it
+  // is held after the first cycle, so the solver may pick any level.
   logic [DEPTH_W-1:0] witness_level;
-  always @(posedge clk) witness_level <= witness_level;
+  logic [DEPTH_W-1:0] witness_before;
+  always @(posedge clk) witness_before <= witness_level;
 
   witness_in_range :
   assume property (@(posedge clk) witness_level != '0 && witness_level <= FULL);
-
-  // Let identities differ in their lowest bit only. The unit only stores, moves and compares
-  // identities, so a wrong entry still shows as a wrong bit when the solver gives the witness
-  // level's identity a value of its own.
-  id_one_bit :
-  assume property (@(posedge clk) gx_sym_id[ID_W-1:1] == '0);
 
   // Reset once at the start of the trace
   logic started = 1'b0;
@@ -50,6 +45,9 @@ module gx_sym_props #(
 
   restart_once :
   assume property (@(posedge clk) started == rst_n);
+
+  witness_held :
+  assume property (@(posedge clk) !started || witness_level == witness_before);
 
   // Classify the item that the check stage takes
   logic fire;
@@ -149,8 +147,9 @@ module gx_sym_props #(
   credit_per_lost_start :
   assert property (@(posedge clk) !rst_n || gx_sym_credit_ret == credit_due);
 
-  // Reach an end tag at the first level after the fifth was opened, so that the first level
-  // was read back from the stack memory, and a document end after an exception
+  // Reach a matching end tag at the first level, the witness, after the fifth was opened, so
+  // that the first level was read back from the stack memory, and a document end after an
+  // exception
   logic reached_five = 1'b0;
   always @(posedge clk) begin
     if (restart) reached_five <= 1'b0;
@@ -159,7 +158,8 @@ module gx_sym_props #(
 
   etag_after_refill :
   cover property (@(posedge clk)
-      fire && !dropped && is_etag && model_depth == DEPTH_W'(1) && !own_exc && reached_five);
+      fire && !dropped && is_etag && model_depth == DEPTH_W'(1) && witness_level == DEPTH_W'(1) &&
+      !own_exc && reached_five);
 
   end_after_exc :
   cover property (@(posedge clk) fire && model_drop && gx_sym_res_event == EV_DOC_END);

@@ -3,6 +3,7 @@
 
 import argparse
 import glob
+import json
 import os
 import re
 import signal
@@ -90,6 +91,19 @@ def describe(proof):
     return proof["mode"]
 
 
+def count_checks(work, mode):
+    # Count the assertions (or covers) that reached the solver, from the model it was given
+    kind = "cover" if mode == "cover" else "assert"
+    count = 0
+    for path in glob.glob(os.path.join(work, "model", "*.ywa")):
+        with open(path) as handle:
+            count = max(count, len(json.load(handle).get(kind + "s", [])))
+    for path in glob.glob(os.path.join(work, "model", "*.smt2")):
+        with open(path) as handle:
+            count = max(count, sum(line.startswith(f"; yosys-smt2-{kind} ") for line in handle))
+    return count
+
+
 def run_one(proof, build_dir, timeout):
     report(f"formal: start {proof['name']} ({describe(proof)}, {proof['engine']})")
     work = os.path.join(build_dir, proof["name"])
@@ -112,6 +126,9 @@ def run_one(proof, build_dir, timeout):
             match = VERDICT.match(handle.read().strip())
         if match:
             verdict = match.group(1)
+    # A proof left with nothing to check passes vacuously, so it fails here
+    if verdict == "PASS" and count_checks(work, proof["mode"]) == 0:
+        verdict = "EMPTY"
     return verdict, time.time() - start, log_path
 
 
