@@ -21,10 +21,10 @@ prove: prep -top gx_sym_check
 ~prove: prep -top gx_sym_narrow
 flatten
 techmap t:$shiftx
-setundef -undriven -anyseq
-~prove: memory_map
-~prove: setundef -zero -init
 setundef -anyseq
+~prove: memory_map
+~prove: setundef -zero -init c:* t:*dff* %co w:*witness_level %i %ci %d
+~prove: formalff -ff2anyinit
 ~prove: opt -full
 prove: chformal -remove c:*u_gx_sym_props.etag_operand c:*u_gx_sym_props.etag_verdict
 etag: chformal -remove -assert c:* c:*u_gx_sym_props.etag_operand c:*u_gx_sym_props.etag_verdict %u %d

@@ -30,11 +30,10 @@ module gx_sym_props #(
   localparam logic [3:0] EV_EXC = 4'd9;
   localparam logic [DEPTH_W-1:0] FULL = DEPTH_W'(DEPTH);
 
-  // Choose one stack level as the witness. It is left undriven, so it is a free input, and it
-  // is held after the first cycle, so the solver may pick any level.
+  // Choose one stack level as the witness. The flop has no initial value and holds it, so the
+  // solver may pick any level at the start of the trace.
   logic [DEPTH_W-1:0] witness_level;
-  logic [DEPTH_W-1:0] witness_before;
-  always @(posedge clk) witness_before <= witness_level;
+  always @(posedge clk) witness_level <= witness_level;
 
   witness_in_range :
   assume property (@(posedge clk) witness_level != '0 && witness_level <= FULL);
@@ -45,9 +44,6 @@ module gx_sym_props #(
 
   restart_once :
   assume property (@(posedge clk) started == rst_n);
-
-  witness_held :
-  assume property (@(posedge clk) !started || witness_level == witness_before);
 
   // Classify the item that the check stage takes
   logic fire;
