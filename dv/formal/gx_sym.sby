@@ -24,8 +24,7 @@ techmap t:$shiftx
 setundef -anyseq
 ~prove: memory_map
 ~prove: setundef -zero -init c:* t:*dff* %co w:*witness_level %i %ci %d
-~prove: formalff -ff2anyinit
-~prove: opt -full
+~prove: opt -full c:* t:*dff* %co w:*witness_level %i %ci %d
 prove: chformal -remove c:*u_gx_sym_props.etag_operand c:*u_gx_sym_props.etag_verdict
 etag: chformal -remove -assert c:* c:*u_gx_sym_props.etag_operand c:*u_gx_sym_props.etag_verdict %u %d
 
