@@ -17,7 +17,9 @@ rtl/gx_prd_dec.v
 rtl/gx_prd.v
 rtl/gx_nfa_lane.v
 rtl/gx_nfa_out.v
+rtl/gx_nfa_col.v
 rtl/gx_nfa.v
+rtl/gx_stk_list.v
 rtl/gx_stk.v
 rtl/gx_res_out.v
 rtl/gx_res.v

@@ -4,6 +4,10 @@ class gx_tests;
   gx_env env;
   int unsigned seed;
 
+  // Case files with a latency line run only in the latency_cases test
+  string latency_cases = "skip";
+  int latency_skipped;
+
   function new(gx_env env, int unsigned seed);
     this.env  = env;
     this.seed = seed;
@@ -49,8 +53,14 @@ class gx_tests;
       "payment": payment();
       "malformed": malformed();
       "cases": cases();
+      "latency_cases": begin
+        latency_cases = "only";
+        cases();
+      end
       "corner_split", "corner_deep", "limit_active", "doclimit_full", "dedup_wrap", "pred_random", "table_fault": gx_corner_tests::start(env, name);
       "drain", "reset", "random_init", "counters", "seq_wrap", "axil_bp": gx_tests_ctl::dispatch(env, name);
+      "loop_lanes", "loop_overlap", "loop_exception", "loop_end", "loop_reset", "loop_review", "ingress_drain", "ingress_rate", "ingress_gap":
+      gx_loop_tests::dispatch(env, name);
       default: env.scoreboard.note_failure($sformatf("no test named %s", name));
     endcase
     env.finish();
@@ -109,11 +119,42 @@ class gx_tests;
     env.write_reg(GX_REG_TBL_SEL, 12, GX_RESP_OKAY, "TBL_SEL");
     env.write_reg(GX_REG_TBL_ADDR, 0, GX_RESP_OKAY, "TBL_ADDR");
     env.write_reg(GX_REG_TBL_CMD, 1, GX_RESP_SLVERR, "TBL_CMD");
-    env.write_reg(GX_REG_TBL_SEL, GX_SEL_TRANS0, GX_RESP_OKAY, "TBL_SEL");
-    env.write_reg(GX_REG_TBL_ADDR, env.sizes.trans_buckets, GX_RESP_OKAY, "TBL_ADDR");
+    env.write_reg(GX_REG_TBL_SEL, GX_SEL_TRANS, GX_RESP_OKAY, "TBL_SEL");
+    env.write_reg(GX_REG_TBL_ADDR, env.sizes.nfa_banks * env.sizes.trans_buckets, GX_RESP_OKAY,
+                  "TBL_ADDR");
     env.write_reg(GX_REG_TBL_CMD, 2, GX_RESP_SLVERR, "TBL_CMD");
+
+    // Check that the retired selects 7 and 9 are refused at address 0
+    env.write_reg(GX_REG_TBL_ADDR, 0, GX_RESP_OKAY, "TBL_ADDR");
+    env.write_reg(GX_REG_TBL_SEL, 7, GX_RESP_OKAY, "TBL_SEL");
+    env.write_reg(GX_REG_TBL_CMD, 2, GX_RESP_SLVERR, "TBL_CMD");
+    env.write_reg(GX_REG_TBL_SEL, 9, GX_RESP_OKAY, "TBL_SEL");
+    env.write_reg(GX_REG_TBL_CMD, 1, GX_RESP_SLVERR, "TBL_CMD");
     env.axil.forget_stage();
-    env.check_reg('h11C, 5, "CNT_REJECTED");
+    env.check_reg('h11C, 7, "CNT_REJECTED");
+
+    // Check that the last bucket of the last bank and the last state header are taken. The
+    // header is written as zero first, because a table holds unknown values until loaded.
+    begin
+      bit [511:0] data;
+      gx_tbl_entry_t last_header;
+      int resp;
+      env.axil.read_entry(GX_SEL_TRANS, env.sizes.nfa_banks * env.sizes.trans_buckets - 1, data,
+                          resp);
+      if (resp != GX_RESP_OKAY)
+        env.scoreboard.note_failure($sformatf("read of the last transition bucket got %0d", resp));
+      last_header.sel  = GX_SEL_HDR;
+      last_header.addr = env.sizes.states - 1;
+      last_header.data = '0;
+      env.axil.write_entry(last_header, resp);
+      env.axil.written[(longint'(GX_SEL_HDR) << 32) | longint'(env.sizes.states - 1)] = '0;
+      if (resp != GX_RESP_OKAY)
+        env.scoreboard.note_failure($sformatf("write of the last state header got %0d", resp));
+      env.axil.read_entry(GX_SEL_HDR, env.sizes.states - 1, data, resp);
+      if (resp != GX_RESP_OKAY || data != 0)
+        env.scoreboard.note_failure($sformatf("read of the last state header got %0d", resp));
+      env.axil.forget_stage();
+    end
 
     // Clear a counter by writing it
     env.write_reg(GX_REG_CNT_DOCS, 32'hFFFF_FFFF, GX_RESP_OKAY, "CNT_DOCS");
@@ -268,8 +309,13 @@ class gx_tests;
       longint steps = 0;
       longint states = 0;
       int largest_set = 0;
+      int banks = env.sizes.nfa_banks;
+      int wide_steps = 0;
+      real share_sum = 0.0;
+      real worst_share = 0.0;
       env.image.probes = 0;
       env.image.probe_buckets = 0;
+      env.image.clear_lane_figures();
       foreach (size_count[b]) size_count[b] = 0;
       foreach (docs[d]) begin
         gx_tag_event tags[$];
@@ -292,6 +338,17 @@ class gx_tests;
             void'(env.image.step(
                 open_sets[$].states, env.image.resolve(tags[i].name), satisfied, next.states
             ));
+            // Share of the busiest lane in steps of at least one state a lane
+            if (parent_size >= banks) begin
+              int per_lane[];
+              int busiest = 0;
+              env.image.lane_counts(open_sets[$].states, per_lane);
+              foreach (per_lane[b]) if (per_lane[b] > busiest) busiest = per_lane[b];
+              wide_steps++;
+              share_sum += real'(busiest) / real'(parent_size);
+              if (real'(busiest) / real'(parent_size) > worst_share)
+                worst_share = real'(busiest) / real'(parent_size);
+            end
             while (bucket < 7 && parent_size >= (2 << bucket)) bucket++;
             size_count[bucket]++;
             steps++;
@@ -306,6 +363,13 @@ class gx_tests;
       foreach (size_count[b])
       if (size_count[b] > 0)
         $display("  active set of %s states: %0d steps", size_label[b], size_count[b]);
+      $display("lanes: largest step of %0d states holds %s in the %0d lanes",
+               env.image.largest_step, env.image.lane_text(env.image.largest_step_lanes), banks);
+      $display(
+          "lanes: %0d steps of %0d states or more, busiest lane share %.3f on average and %.3f at worst (even split %.3f); busiest lane %.3f of an even split over all steps",
+          wide_steps, banks, wide_steps > 0 ? share_sum / wide_steps : 0.0, worst_share,
+          1.0 / banks, env.image.lane_even_sum > 0 ?
+              real'(env.image.lane_busiest_sum) / real'(env.image.lane_even_sum) : 0.0);
       $display(
           "lookups: %0d probes and %0d buckets over %0d active states, %.3f probes and %.3f buckets per state",
           env.image.probes, env.image.probe_buckets, states,
@@ -440,6 +504,10 @@ class gx_tests;
     int skipped = 0;
     int fd;
     void'($value$plusargs("GX_CASES_DIR=%s", dir));
+    void'($value$plusargs("GX_LATENCY_CASES=%s", latency_cases));
+    if (latency_cases != "skip" && latency_cases != "only")
+      $fatal(1, "GX_LATENCY_CASES must be skip or only, not %s", latency_cases);
+    latency_skipped = 0;
     void'($value$plusargs("GX_WORK_DIR=%s", work_dir));
     list_file = $sformatf("%s/gx_case_files_%0d.txt", work_dir, seed);
     if ($system($sformatf("mkdir -p %s && ls -1 %s/*.case > %s", work_dir, dir, list_file)) != 0)
@@ -463,8 +531,12 @@ class gx_tests;
       end
     end
     env.wait_results();
-    $display("%0d case files replayed, %0d skipped because they are written for the other build",
-             files.size() - skipped, skipped);
+    if (files.size() == skipped)
+      env.scoreboard.note_failure($sformatf("none of the %0d case files ran", files.size()));
+    $display("%0d case files replayed, %0d skipped: %0d written for the other build, %0d %s",
+             files.size() - skipped, skipped, skipped - latency_skipped, latency_skipped,
+             latency_cases == "skip" ? "with a latency limit, which the latency_cases test runs" :
+                                       "without a latency limit");
   endtask
 
   function string chomp(string s);
@@ -519,9 +591,15 @@ class gx_tests;
     gx_result want;
     bit for_this_build;
     gx_doc_item item;
-    parse_case(file, queries, set_text, limit, doc, want, for_this_build);
+    int latency;
+    parse_case(file, queries, set_text, limit, doc, want, for_this_build, latency);
     ran = for_this_build;
     if (!for_this_build) return;
+    if ((latency >= 0) != (latency_cases == "only")) begin
+      ran = 0;
+      latency_skipped++;
+      return;
+    end
 
     // Reload only when the query set or the limit changes
     if (!have_set || set_text != loaded_text || limit != env.doc_limit) env.wait_results();
@@ -535,7 +613,14 @@ class gx_tests;
       env.set_doc_limit(limit);
       env.enable();
     end
+    // A latency case runs alone, with nothing queued ahead and no output backpressure
+    if (latency >= 0) begin
+      env.wait_results();
+      env.monitor.backpressure_percent = 0;
+    end
     item = env.send(doc, file);
+    item.latency_limit = latency;
+    if (latency >= 0) env.wait_results();
     if (!item.expected.same_as(want))
       env.scoreboard.note_failure(
           $sformatf(
@@ -545,7 +630,7 @@ class gx_tests;
 
   function void parse_case(string file, output gx_query queries[$], output string set_text,
                            output int limit, output gx_bytes_t doc, output gx_result want,
-                           output bit for_this_build);
+                           output bit for_this_build, output int latency);
     int fd = $fopen(file, "r");
     string line;
     bit have_expect = 0;
@@ -553,6 +638,7 @@ class gx_tests;
     doc.delete();
     set_text = "";
     limit = 16777216;
+    latency = -1;
     want = new();
     for_this_build = 1;
     if (fd == 0) $fatal(1, "cannot open %s", file);
@@ -571,6 +657,7 @@ class gx_tests;
         "build":
         for_this_build = words.size() > 1 && words[1] == (env.small_build ? "small" : "large");
         "limit": limit = words[1].atoi();
+        "latency": latency = words[1].atoi();
         "query": begin
           gx_query q;
           string   err;
