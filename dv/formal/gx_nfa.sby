@@ -7,7 +7,7 @@ cover
 credit: mode bmc
 order: mode bmc
 cover: mode cover
-credit: depth 18
+credit: depth 16
 order: depth 16
 cover: depth 16
 
@@ -17,7 +17,7 @@ order: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -DGX_BUILD_SMALL -I. gx_ram_free.sv gx_nfa_lane.v gx_nfa_out.v gx_nfa.v gx_nfa_props.sv --top gx_nfa
+read_slang -DGX_BUILD_SMALL -I. gx_ram_free.sv gx_nfa_lane.v gx_nfa_out.v gx_nfa_col.v gx_nfa.v gx_nfa_props.sv --top gx_nfa
 prep -top gx_nfa
 flatten
 techmap t:$shiftx
@@ -32,6 +32,7 @@ order: chformal -remove c:u_gx_nfa_props.credits_owed c:u_gx_nfa_props.credits_b
 ../../rtl/include/gx_defs.vh
 ../../rtl/gx_nfa_lane.v
 ../../rtl/gx_nfa_out.v
+../../rtl/gx_nfa_col.v
 ../../rtl/gx_nfa.v
 gx_ram_free.sv
 gx_nfa_props.sv

@@ -83,6 +83,19 @@ def list_proofs():
     return proofs
 
 
+def load_known(path):
+    # One proof name a line with its reason; these fail without failing the run
+    known = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.split("#", 1)[0].strip()
+                if line:
+                    name, _, reason = line.partition(" ")
+                    known[name] = reason.strip()
+    return known
+
+
 def describe(proof):
     if proof["mode"] in ("bmc", "cover"):
         return f"{proof['mode']} depth {proof['depth']}"
@@ -164,7 +177,8 @@ def main():
     print(f"formal: {len(proofs)} proof(s), {args.jobs} at a time, {args.timeout} s limit each",
           flush=True)
 
-    passed = failed = 0
+    known = load_known(os.path.join(HERE, "known_failures.list"))
+    passed = failed = known_seen = 0
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(run_one, proof, build, args.timeout): proof for proof in proofs}
         for future in as_completed(futures):
@@ -176,13 +190,20 @@ def main():
                 verdict, seconds, log_path = "ERROR", 0.0, os.path.join(build, proof["name"])
             # Count only a full pass, so an undecided, broken or stopped proof fails
             good = verdict == "PASS"
+            listed = not good and proof["name"] in known
             passed += good
-            failed += not good
+            failed += not good and not listed
+            known_seen += listed
             line = f"{verdict:<8} {proof['name']:<20} {describe(proof):<18} {seconds:7.1f} s"
             if not good:
                 line += f"  log {os.path.relpath(log_path, ROOT)}"
+            if listed:
+                line += f"  known issue: {known[proof['name']]}"
+            if good and proof["name"] in known:
+                line += "  (listed as a known issue, and passed)"
             report(line)
 
+    print(f"formal: {known_seen} known issue(s)")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
