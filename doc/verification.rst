@@ -316,8 +316,8 @@ latency figures beside the ``matches:`` lines for that reason.
 Proofs, coverage and planted faults
 -----------------------------------
 
-``make formal`` proves properties of gx_ing, gx_lex, gx_sym, gx_nfa and
-gx_csr at the small build's sizes, and the same properties run as concurrent
+``make formal`` proves properties of gx_ing, gx_lex, gx_sym, gx_nfa, gx_stk
+and gx_csr at the small build's sizes, and the same properties run as concurrent
 assertions with the unit tests. The gx_sym proofs cover the tag stack (push
 and pop against the token stream, depth zero at every document end, and the
 end tag compared with the identity its start tag pushed). The gx_nfa proofs

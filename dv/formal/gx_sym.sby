@@ -5,13 +5,14 @@ cover
 
 [options]
 prove: mode prove
-etag: mode prove
+etag: mode bmc
+etag: depth 15
 cover: mode cover
 cover: depth 20
 
 [engines]
 prove: abc pdr
-etag: abc pdr
+etag: abc bmc3
 cover: smtbmc yices
 
 [script]
