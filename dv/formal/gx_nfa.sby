@@ -1,0 +1,38 @@
+[tasks]
+credit
+order
+cover
+
+[options]
+credit: mode bmc
+order: mode bmc
+cover: mode cover
+credit: depth 16
+order: depth 16
+cover: depth 16
+
+[engines]
+credit: abc bmc3
+order: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -DGX_BUILD_SMALL -I. gx_ram_free.sv gx_nfa_lane.v gx_nfa_out.v gx_nfa_col.v gx_nfa.v gx_nfa_props.sv --top gx_nfa
+prep -top gx_nfa
+flatten
+techmap t:$shiftx
+setundef -anyseq
+credit: chformal -remove c:u_gx_nfa_props.first_exc_offset c:u_gx_nfa_props.first_exc_kind c:u_gx_nfa_props.only_end_after_exc c:u_gx_nfa_props.exc_before_end
+order: chformal -remove c:u_gx_nfa_props.credits_owed c:u_gx_nfa_props.credits_back_when_idle c:u_gx_nfa_props.one_read_open c:u_gx_nfa_props.ae_held_stable
+
+[files]
+../../rtl/include/gx_params.vh
+../../rtl/include/gx_params_small.vh
+../../rtl/include/gx_params_large.vh
+../../rtl/include/gx_defs.vh
+../../rtl/gx_nfa_lane.v
+../../rtl/gx_nfa_out.v
+../../rtl/gx_nfa_col.v
+../../rtl/gx_nfa.v
+gx_ram_free.sv
+gx_nfa_props.sv
