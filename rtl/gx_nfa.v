@@ -62,8 +62,6 @@ module gx_nfa (
   localparam NSTEP = 2;
   localparam STEP_W = 1;
   localparam LAUNCH_AHEAD = 2;
-  localparam SLOTS = 12;
-  localparam GROUP_W = SLOTS * GX_TGT_W;
   localparam NPRED = 32;
   localparam USED_W = GX_ACT_W + 1;
   localparam SEQ_W = 2;
@@ -330,19 +328,13 @@ module gx_nfa (
   end
 
   // Lanes
-  wire [GX_LANES-1:0] gx_nfa_hd_valid;
-  wire [GX_LANES-1:0] gx_nfa_hd_single;
-  wire [GX_LANES*GROUP_W-1:0] gx_nfa_hd_group;
-  wire [GX_LANES*SLOTS-1:0] gx_nfa_hd_acc;
-  wire [GX_LANES-1:0] gx_nfa_pend_zero;
+  wire [2*GX_LANES-1:0] gx_nfa_offer_valid;
+  wire [2*GX_LANES*GX_TGT_W-1:0] gx_nfa_offer_tgt;
+  wire [2*GX_LANES-1:0] gx_nfa_offer_acc;
+  wire [GX_LANES-1:0] gx_nfa_drained;
   wire [GX_LANES-1:0] gx_nfa_lane_fault;
   wire [GX_LANES-1:0] gx_nfa_lane_busy;
-  wire [GX_LANES-1:0] gx_nfa_take_valid;
-  wire [GX_LANES*2*SLOTS-1:0] gx_nfa_take_mask;
-  wire [GX_LANES-1:0] gx_nfa_hd2_valid;
-  wire [GX_LANES-1:0] gx_nfa_hd2_double;
-  wire [GX_LANES*GROUP_W-1:0] gx_nfa_hd2_group;
-  wire [GX_LANES*SLOTS-1:0] gx_nfa_hd2_acc;
+  wire [2*GX_LANES-1:0] gx_nfa_take;
   reg gx_nfa_lt_req;
   reg gx_nfa_lt_trans;
   reg gx_nfa_lt_we;
@@ -366,17 +358,11 @@ module gx_nfa (
           .gx_nfa_ctx_pvalid  (gx_nfa_ctx_pvalid),
           .gx_nfa_accept_count(gx_csr_accept_count),
           .gx_nfa_take_step   (gx_nfa_take_step),
-          .gx_nfa_take_valid  (gx_nfa_take_valid[gl]),
-          .gx_nfa_take_mask   (gx_nfa_take_mask[gl*2*SLOTS+:2*SLOTS]),
-          .gx_nfa_hd_valid    (gx_nfa_hd_valid[gl]),
-          .gx_nfa_hd_single   (gx_nfa_hd_single[gl]),
-          .gx_nfa_hd_group    (gx_nfa_hd_group[gl*GROUP_W+:GROUP_W]),
-          .gx_nfa_hd_acc      (gx_nfa_hd_acc[gl*SLOTS+:SLOTS]),
-          .gx_nfa_hd2_valid   (gx_nfa_hd2_valid[gl]),
-          .gx_nfa_hd2_double  (gx_nfa_hd2_double[gl]),
-          .gx_nfa_hd2_group   (gx_nfa_hd2_group[gl*GROUP_W+:GROUP_W]),
-          .gx_nfa_hd2_acc     (gx_nfa_hd2_acc[gl*SLOTS+:SLOTS]),
-          .gx_nfa_pend_zero   (gx_nfa_pend_zero[gl]),
+          .gx_nfa_take        (gx_nfa_take[gl*2+:2]),
+          .gx_nfa_offer_valid (gx_nfa_offer_valid[gl*2+:2]),
+          .gx_nfa_offer_tgt   (gx_nfa_offer_tgt[gl*2*GX_TGT_W+:2*GX_TGT_W]),
+          .gx_nfa_offer_acc   (gx_nfa_offer_acc[gl*2+:2]),
+          .gx_nfa_drained     (gx_nfa_drained[gl]),
           .gx_nfa_fault       (gx_nfa_lane_fault[gl]),
           .gx_nfa_fault_clear (gx_nfa_step_close),
           .gx_nfa_busy        (gx_nfa_lane_busy[gl]),
@@ -401,18 +387,12 @@ module gx_nfa (
       .gx_nfa_is_done    (gx_nfa_is_done_q),
       .gx_nfa_step_close (gx_nfa_step_close),
       .gx_nfa_take_step  (gx_nfa_take_step),
-      .gx_nfa_hd_valid   (gx_nfa_hd_valid),
-      .gx_nfa_hd_single  (gx_nfa_hd_single),
-      .gx_nfa_hd_group   (gx_nfa_hd_group),
-      .gx_nfa_hd_acc     (gx_nfa_hd_acc),
-      .gx_nfa_hd2_valid  (gx_nfa_hd2_valid),
-      .gx_nfa_hd2_double (gx_nfa_hd2_double),
-      .gx_nfa_hd2_group  (gx_nfa_hd2_group),
-      .gx_nfa_hd2_acc    (gx_nfa_hd2_acc),
-      .gx_nfa_pend_zero  (gx_nfa_pend_zero),
+      .gx_nfa_offer_valid(gx_nfa_offer_valid),
+      .gx_nfa_offer_tgt  (gx_nfa_offer_tgt),
+      .gx_nfa_offer_acc  (gx_nfa_offer_acc),
+      .gx_nfa_drained    (gx_nfa_drained),
       .gx_nfa_lane_fault (gx_nfa_lane_fault),
-      .gx_nfa_take_valid (gx_nfa_take_valid),
-      .gx_nfa_take_mask  (gx_nfa_take_mask),
+      .gx_nfa_take       (gx_nfa_take),
       .gx_nfa_op_valid   (gx_nfa_op_valid),
       .gx_stk_op_ready   (gx_stk_op_ready),
       .gx_nfa_op_begin   (gx_nfa_op_begin),

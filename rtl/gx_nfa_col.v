@@ -8,18 +8,12 @@ module gx_nfa_col (
     gx_nfa_is_done,
     gx_nfa_step_close,
     gx_nfa_take_step,
-    gx_nfa_hd_valid,
-    gx_nfa_hd_single,
-    gx_nfa_hd_group,
-    gx_nfa_hd_acc,
-    gx_nfa_hd2_valid,
-    gx_nfa_hd2_double,
-    gx_nfa_hd2_group,
-    gx_nfa_hd2_acc,
-    gx_nfa_pend_zero,
+    gx_nfa_offer_valid,
+    gx_nfa_offer_tgt,
+    gx_nfa_offer_acc,
+    gx_nfa_drained,
     gx_nfa_lane_fault,
-    gx_nfa_take_valid,
-    gx_nfa_take_mask,
+    gx_nfa_take,
     gx_nfa_op_valid,
     gx_stk_op_ready,
     gx_nfa_op_begin,
@@ -57,9 +51,6 @@ module gx_nfa_col (
   localparam SPW = GX_SPW;
   localparam NSTEP = 2;
   localparam STEP_W = 1;
-  localparam SLOTS = 12;
-  localparam GROUP_W = SLOTS * GX_TGT_W;
-  localparam GI_W = 4;
   localparam NCAND = 2 * GX_LANES;
   localparam CW = 5;
   localparam DB_W = (GX_DBANKS >= 8) ? 3 : (GX_DBANKS >= 4) ? 2 : 1;
@@ -87,18 +78,12 @@ module gx_nfa_col (
   input wire [NSTEP-1:0] gx_nfa_is_done;
   output wire gx_nfa_step_close;
   output wire [STEP_W-1:0] gx_nfa_take_step;
-  input wire [GX_LANES-1:0] gx_nfa_hd_valid;
-  input wire [GX_LANES-1:0] gx_nfa_hd_single;
-  input wire [GX_LANES*GROUP_W-1:0] gx_nfa_hd_group;
-  input wire [GX_LANES*SLOTS-1:0] gx_nfa_hd_acc;
-  input wire [GX_LANES-1:0] gx_nfa_hd2_valid;
-  input wire [GX_LANES-1:0] gx_nfa_hd2_double;
-  input wire [GX_LANES*GROUP_W-1:0] gx_nfa_hd2_group;
-  input wire [GX_LANES*SLOTS-1:0] gx_nfa_hd2_acc;
-  input wire [GX_LANES-1:0] gx_nfa_pend_zero;
+  input wire [NCAND-1:0] gx_nfa_offer_valid;
+  input wire [NCAND*GX_TGT_W-1:0] gx_nfa_offer_tgt;
+  input wire [NCAND-1:0] gx_nfa_offer_acc;
+  input wire [GX_LANES-1:0] gx_nfa_drained;
   input wire [GX_LANES-1:0] gx_nfa_lane_fault;
-  output reg [GX_LANES-1:0] gx_nfa_take_valid;
-  output reg [GX_LANES*2*SLOTS-1:0] gx_nfa_take_mask;
+  output wire [NCAND-1:0] gx_nfa_take;
   output reg gx_nfa_op_valid;
   input wire gx_stk_op_ready;
   output reg gx_nfa_op_begin;
@@ -129,7 +114,6 @@ module gx_nfa_col (
 
   integer i;
   integer j;
-  integer l;
 
   // Command queue from the front
   reg [BQ_W-1:0] gx_nfa_bq_q[0:BQ_DEPTH-1];
@@ -186,93 +170,20 @@ module gx_nfa_col (
   reg [1:0] gx_nfa_end_status_q;
   reg [3:0] gx_nfa_end_code_q;
 
-  // Lanes whose head holds exactly one target left, counting gated ones too
-  reg [GX_LANES-1:0] gx_nfa_hd_rem_n;
-  reg [SLOTS-1:0] gx_nfa_rem_l;
-  always @* begin
-    for (l = 0; l < GX_LANES; l = l + 1) begin
-      for (i = 0; i < SLOTS; i = i + 1) gx_nfa_rem_l[i] = gx_nfa_hd_group[l*GROUP_W+i*GX_TGT_W];
-      gx_nfa_hd_rem_n[l] = (gx_nfa_rem_l & (gx_nfa_rem_l - 1'b1)) == {SLOTS{1'b0}};
-    end
-  end
-
-  // Two candidates per lane: the first two targets left in its head group, or the head's
-  // last one and the first of the next group. While a document end waits, the accepting
-  // targets of the next document stay in the lanes, so that none of them reaches the accept
-  // queue ahead of that document end.
+  // Two candidates per lane, taken from its offer registers. While a document end waits,
+  // the accepting targets of the next document stay in the lanes, so that none of them
+  // reaches the accept queue ahead of that document end.
   wire gx_nfa_cmd_step = gx_nfa_cmd_valid_q && gx_nfa_cmd_kind == BQ_STEP;
   wire gx_nfa_col_en = gx_nfa_cmd_step && gx_nfa_aq_room && (gx_nfa_cmd_empty || gx_nfa_op_free);
   reg [NCAND-1:0] gx_nfa_cd_v;
-  reg [GX_LANES-1:0] gx_nfa_cd_next;
-  reg [GI_W-1:0] gx_nfa_cd_slot[0:NCAND-1];
   reg [GX_TGT_W-1:0] gx_nfa_cd_tgt[0:NCAND-1];
   reg [NCAND-1:0] gx_nfa_cd_acc;
-  reg [SLOTS-1:0] gx_nfa_valid_l;
-  reg [SLOTS-1:0] gx_nfa_valid2_l;
-  reg [GROUP_W-1:0] gx_nfa_grp_l;
-  reg [GROUP_W-1:0] gx_nfa_grp2_l;
-  reg [SLOTS-1:0] gx_nfa_acc_l;
-  reg [SLOTS-1:0] gx_nfa_acc2_l;
-  reg [2+DB_W-1:1] gx_nfa_slot_tgt;
-  reg gx_nfa_next_v;
-  reg [GI_W-1:0] gx_nfa_next_slot;
   always @* begin
-    for (l = 0; l < GX_LANES; l = l + 1) begin
-      gx_nfa_grp_l  = gx_nfa_hd_group[l*GROUP_W+:GROUP_W];
-      gx_nfa_acc_l  = gx_nfa_hd_acc[l*SLOTS+:SLOTS];
-      gx_nfa_grp2_l = gx_nfa_hd2_group[l*GROUP_W+:GROUP_W];
-      gx_nfa_acc2_l = gx_nfa_hd2_acc[l*SLOTS+:SLOTS];
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        gx_nfa_valid_l[i] = gx_nfa_col_en && gx_nfa_hd_valid[l] && gx_nfa_grp_l[i*GX_TGT_W] &&
-            !(gx_nfa_end_wait_q && gx_nfa_acc_l[i]);
-        gx_nfa_valid2_l[i] = gx_nfa_col_en && gx_nfa_hd2_valid[l] &&
-            gx_nfa_grp2_l[i*GX_TGT_W] && !(gx_nfa_end_wait_q && gx_nfa_acc2_l[i]);
-      end
-      gx_nfa_cd_v[2*l] = 1'b0;
-      gx_nfa_cd_v[2*l+1] = 1'b0;
-      gx_nfa_cd_next[l] = 1'b0;
-      gx_nfa_cd_slot[2*l] = {GI_W{1'b0}};
-      gx_nfa_cd_slot[2*l+1] = {GI_W{1'b0}};
-      for (i = SLOTS - 1; i >= 0; i = i - 1) begin
-        if (gx_nfa_valid_l[i]) begin
-          gx_nfa_cd_v[2*l] = 1'b1;
-          gx_nfa_cd_slot[2*l] = i[GI_W-1:0];
-        end
-      end
-      gx_nfa_cd_tgt[2*l] = gx_nfa_grp_l[gx_nfa_cd_slot[2*l]*GX_TGT_W+:GX_TGT_W];
-
-      // The second one avoids the first one's dedup bank when both are marked
-      for (i = SLOTS - 1; i >= 0; i = i - 1) begin
-        gx_nfa_slot_tgt = gx_nfa_grp_l[i*GX_TGT_W+1+:DB_W+1];
-        if (gx_nfa_valid_l[i] && i[GI_W-1:0] != gx_nfa_cd_slot[2*l] &&
-            (gx_nfa_cmd_empty || !(gx_nfa_slot_tgt[1] && gx_nfa_cd_tgt[2*l][1] &&
-             gx_nfa_slot_tgt[2+:DB_W] == gx_nfa_cd_tgt[2*l][2+:DB_W]))) begin
-          gx_nfa_cd_v[2*l+1] = 1'b1;
-          gx_nfa_cd_slot[2*l+1] = i[GI_W-1:0];
-        end
-      end
-
-      // Failing that, the first target of the next group when the head holds one target alone
-      gx_nfa_next_v = 1'b0;
-      gx_nfa_next_slot = {GI_W{1'b0}};
-      for (i = SLOTS - 1; i >= 0; i = i - 1) begin
-        if (gx_nfa_valid2_l[i]) begin
-          gx_nfa_next_v = 1'b1;
-          gx_nfa_next_slot = i[GI_W-1:0];
-        end
-      end
-      if (!gx_nfa_cd_v[2*l+1] && gx_nfa_cd_v[2*l] && gx_nfa_next_v &&
-          gx_nfa_hd_rem_n[l] == 1'b1) begin
-        gx_nfa_cd_v[2*l+1] = 1'b1;
-        gx_nfa_cd_next[l] = 1'b1;
-        gx_nfa_cd_slot[2*l+1] = gx_nfa_next_slot;
-      end
-      gx_nfa_cd_tgt[2*l+1] = gx_nfa_cd_next[l] ?
-          gx_nfa_grp2_l[gx_nfa_cd_slot[2*l+1]*GX_TGT_W+:GX_TGT_W] :
-          gx_nfa_grp_l[gx_nfa_cd_slot[2*l+1]*GX_TGT_W+:GX_TGT_W];
-      gx_nfa_cd_acc[2*l] = gx_nfa_acc_l[gx_nfa_cd_slot[2*l]];
-      gx_nfa_cd_acc[2*l+1] = gx_nfa_cd_next[l] ? gx_nfa_acc2_l[gx_nfa_cd_slot[2*l+1]] :
-          gx_nfa_acc_l[gx_nfa_cd_slot[2*l+1]];
+    for (i = 0; i < NCAND; i = i + 1) begin
+      gx_nfa_cd_tgt[i] = gx_nfa_offer_tgt[i*GX_TGT_W+:GX_TGT_W];
+      gx_nfa_cd_acc[i] = gx_nfa_offer_acc[i];
+      gx_nfa_cd_v[i] = gx_nfa_col_en && gx_nfa_offer_valid[i] &&
+          !(gx_nfa_end_wait_q && gx_nfa_offer_acc[i]);
     end
   end
 
@@ -285,7 +196,6 @@ module gx_nfa_col (
   always @* begin
     for (i = 0; i < NCAND; i = i + 1) begin
       gx_nfa_cd_keep[i] = gx_nfa_cd_v[i];
-      if (i % 2 == 1 && gx_nfa_cd_next[i/2] && !gx_nfa_cd_keep[i-1]) gx_nfa_cd_keep[i] = 1'b0;
       for (j = 0; j < i; j = j + 1) begin
         if (!gx_nfa_cmd_empty && gx_nfa_cd_v[j] && gx_nfa_cd_tgt[j][1] && gx_nfa_cd_tgt[i][1] &&
             gx_nfa_cd_tgt[j][2+:DB_W] == gx_nfa_cd_tgt[i][2+:DB_W])
@@ -322,33 +232,14 @@ module gx_nfa_col (
     end
   end
 
-  // Tell each lane which slots of its head and next group left
-  always @* begin
-    for (l = 0; l < GX_LANES; l = l + 1) begin
-      gx_nfa_take_valid[l] = gx_nfa_cd_take[2*l] || gx_nfa_cd_take[2*l+1];
-      gx_nfa_take_mask[l*2*SLOTS+:2*SLOTS] =
-          ({{(2 * SLOTS - 1) {1'b0}}, gx_nfa_cd_take[2*l]} << gx_nfa_cd_slot[2*l]) |
-          ({{(2 * SLOTS - 1) {1'b0}}, gx_nfa_cd_take[2*l+1]} <<
-           (gx_nfa_cd_slot[2*l+1] + (gx_nfa_cd_next[l] ? SLOTS : 0)));
-    end
-  end
+  // Tell each lane which of its offers left
+  assign gx_nfa_take = gx_nfa_cd_take;
 
   // The step closes in the cycle that takes its last targets
   reg gx_nfa_after_empty;
-  reg [SLOTS-1:0] gx_nfa_hd_rem;
-  reg [SLOTS-1:0] gx_nfa_hd2_rem;
   always @* begin
-    gx_nfa_after_empty = gx_nfa_is_done[gx_nfa_cmd_step_id];
-    for (l = 0; l < GX_LANES; l = l + 1) begin
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        gx_nfa_hd_rem[i] = gx_nfa_hd_group[l*GROUP_W+i*GX_TGT_W] && !gx_nfa_take_mask[l*2*SLOTS+i];
-        gx_nfa_hd2_rem[i] = gx_nfa_hd2_group[l*GROUP_W+i*GX_TGT_W] &&
-            !gx_nfa_take_mask[l*2*SLOTS+SLOTS+i];
-      end
-      if (!gx_nfa_pend_zero[l] || (gx_nfa_hd_valid[l] && !(gx_nfa_hd_rem == {SLOTS{1'b0}} &&
-          (gx_nfa_hd_single[l] || (gx_nfa_hd2_double[l] && gx_nfa_hd2_rem == {SLOTS{1'b0}})))))
-        gx_nfa_after_empty = 1'b0;
-    end
+    gx_nfa_after_empty = gx_nfa_is_done[gx_nfa_cmd_step_id] && gx_nfa_drained == {GX_LANES{1'b1}} &&
+        (gx_nfa_offer_valid & ~gx_nfa_cd_take) == {NCAND{1'b0}};
   end
 
   // Outcome and commit response queues

@@ -12,17 +12,11 @@ module gx_nfa_lane (
     gx_nfa_ctx_pvalid,
     gx_nfa_accept_count,
     gx_nfa_take_step,
-    gx_nfa_take_valid,
-    gx_nfa_take_mask,
-    gx_nfa_hd_valid,
-    gx_nfa_hd_single,
-    gx_nfa_hd_group,
-    gx_nfa_hd_acc,
-    gx_nfa_hd2_valid,
-    gx_nfa_hd2_double,
-    gx_nfa_hd2_group,
-    gx_nfa_hd2_acc,
-    gx_nfa_pend_zero,
+    gx_nfa_take,
+    gx_nfa_offer_valid,
+    gx_nfa_offer_tgt,
+    gx_nfa_offer_acc,
+    gx_nfa_drained,
     gx_nfa_fault,
     gx_nfa_fault_clear,
     gx_nfa_busy,
@@ -52,6 +46,9 @@ module gx_nfa_lane (
   localparam PQ_DEPTH = 8;
   localparam OF_DEPTH = 8;
   localparam OF_IW = 3;
+  localparam GI_W = 4;
+  localparam DB_W = (GX_DBANKS >= 8) ? 3 : (GX_DBANKS >= 4) ? 2 : 1;
+  localparam KEY_W = DB_W + 1;
   localparam CHAINS = 4;
   localparam NPRED = 32;
   localparam HOP_W = 6;
@@ -71,17 +68,11 @@ module gx_nfa_lane (
   input wire [NSTEP*NPRED-1:0] gx_nfa_ctx_pvalid;
   input wire [GX_STATE_W:0] gx_nfa_accept_count;
   input wire [STEP_W-1:0] gx_nfa_take_step;
-  input wire gx_nfa_take_valid;
-  input wire [2*SLOTS-1:0] gx_nfa_take_mask;
-  output wire gx_nfa_hd_valid;
-  output wire gx_nfa_hd_single;
-  output wire [GROUP_W-1:0] gx_nfa_hd_group;
-  output wire [SLOTS-1:0] gx_nfa_hd_acc;
-  output wire gx_nfa_hd2_valid;
-  output wire gx_nfa_hd2_double;
-  output wire [GROUP_W-1:0] gx_nfa_hd2_group;
-  output wire [SLOTS-1:0] gx_nfa_hd2_acc;
-  output wire gx_nfa_pend_zero;
+  input wire [1:0] gx_nfa_take;
+  output wire [1:0] gx_nfa_offer_valid;
+  output wire [2*GX_TGT_W-1:0] gx_nfa_offer_tgt;
+  output wire [1:0] gx_nfa_offer_acc;
+  output wire gx_nfa_drained;
   output wire gx_nfa_fault;
   input wire gx_nfa_fault_clear;
   output reg gx_nfa_busy;
@@ -562,11 +553,11 @@ module gx_nfa_lane (
         {(IQ_IW + 1) {1'b0}};
   end
 
+  // Groups each step's offers draw from its FIFO this cycle
+  wire [1:0] gx_nfa_rf_pops[0:NSTEP-1];
+  wire [SLOTS-1:0] gx_nfa_rf_taken[0:NSTEP-1];
+
   // Work counts and table faults per step
-  wire gx_nfa_take_pop;
-  wire gx_nfa_take_pop2;
-  wire [OF_IW:0] gx_nfa_take_pops = {{OF_IW{1'b0}}, gx_nfa_take_pop} +
-      {{OF_IW{1'b0}}, gx_nfa_take_pop2};
   reg [PEND_W-1:0] gx_nfa_pend_q[0:NSTEP-1];
   reg [NSTEP-1:0] gx_nfa_fault_q;
   wire gx_nfa_r2_push = gx_nfa_r2_v && (|gx_nfa_group_valid);
@@ -589,17 +580,11 @@ module gx_nfa_lane (
             - (gx_nfa_r2_v && gx_nfa_r2_step == k[STEP_W-1:0]);
         gx_nfa_of_count_q[k] <= gx_nfa_of_count_q[k]
             + (gx_nfa_r2_push && gx_nfa_r2_step == k[STEP_W-1:0])
-            - ((gx_nfa_take_step == k[STEP_W-1:0]) ? gx_nfa_take_pops : {(OF_IW + 1) {1'b0}});
+            - {{(OF_IW - 1) {1'b0}}, gx_nfa_rf_pops[k]};
         if (gx_nfa_r2_push && gx_nfa_r2_step == k[STEP_W-1:0])
           gx_nfa_of_wr_q[k] <= gx_nfa_of_wr_q[k] + 1'b1;
-
-        // The next group becomes the head with the slots taken from it
-        if (gx_nfa_take_valid && gx_nfa_take_step == k[STEP_W-1:0]) begin
-          gx_nfa_of_rd_q[k] <= gx_nfa_of_rd_q[k] + gx_nfa_take_pops[OF_IW-1:0];
-          if (gx_nfa_take_pop2) gx_nfa_of_taken_q[k] <= {SLOTS{1'b0}};
-          else if (gx_nfa_take_pop) gx_nfa_of_taken_q[k] <= gx_nfa_take_mask[SLOTS+:SLOTS];
-          else gx_nfa_of_taken_q[k] <= gx_nfa_of_taken_q[k] | gx_nfa_take_mask[SLOTS-1:0];
-        end
+        gx_nfa_of_rd_q[k] <= gx_nfa_of_rd_q[k] + {{(OF_IW - 2) {1'b0}}, gx_nfa_rf_pops[k]};
+        gx_nfa_of_taken_q[k] <= gx_nfa_rf_taken[k];
         if (gx_nfa_fault_clear && gx_nfa_take_step == k[STEP_W-1:0]) gx_nfa_fault_q[k] <= 1'b0;
         else if (gx_nfa_r2_fault && gx_nfa_r2_step == k[STEP_W-1:0]) gx_nfa_fault_q[k] <= 1'b1;
       end
@@ -613,45 +598,200 @@ module gx_nfa_lane (
     end
   end
 
-  // Head of the collected step with its taken slots removed
-  reg [GROUP_W-1:0] gx_nfa_hd;
-  reg [  SLOTS-1:0] gx_nfa_hd_rem;
-  always @* begin
-    gx_nfa_hd = gx_nfa_of_q[gx_nfa_take_step][gx_nfa_of_rd_q[gx_nfa_take_step]];
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      if (gx_nfa_of_taken_q[gx_nfa_take_step][i]) gx_nfa_hd[i*GX_TGT_W] = 1'b0;
-      gx_nfa_hd_rem[i] = gx_nfa_hd[i*GX_TGT_W];
+  // Offer registers hold the next two targets of each step. Their refills are chosen from
+  // registers alone, so the collector's take only selects between held offers and refills.
+  wire [1:0] gx_nfa_offer_v[0:NSTEP-1];
+  wire [GX_TGT_W-1:0] gx_nfa_offer0[0:NSTEP-1];
+  wire [GX_TGT_W-1:0] gx_nfa_offer1[0:NSTEP-1];
+  wire [1:0] gx_nfa_offer_a[0:NSTEP-1];
+
+  // Lowest set bit of a group's slot mask
+  function [GI_W-1:0] gx_nfa_first_of;
+    input [SLOTS-1:0] bits;
+    integer n;
+    begin
+      gx_nfa_first_of = {GI_W{1'b0}};
+      for (n = SLOTS - 1; n >= 0; n = n - 1) if (bits[n]) gx_nfa_first_of = n[GI_W-1:0];
     end
-  end
-  assign gx_nfa_take_pop = gx_nfa_take_valid &&
-      ((gx_nfa_hd_rem & ~gx_nfa_take_mask[SLOTS-1:0]) == {SLOTS{1'b0}});
+  endfunction
 
-  // Group after the head, which the collector reads once the head is nearly taken
-  wire [  OF_IW-1:0] gx_nfa_of_rd2 = gx_nfa_of_rd_q[gx_nfa_take_step] + 1'b1;
-  wire [GROUP_W-1:0] gx_nfa_hd2 = gx_nfa_of_q[gx_nfa_take_step][gx_nfa_of_rd2];
-  reg  [  SLOTS-1:0] gx_nfa_hd2_rem;
-  always @* begin
-    for (i = 0; i < SLOTS; i = i + 1) gx_nfa_hd2_rem[i] = gx_nfa_hd2[i*GX_TGT_W];
-  end
-  assign gx_nfa_take_pop2 = gx_nfa_take_pop && gx_nfa_take_mask[SLOTS+:SLOTS] != {SLOTS{1'b0}} &&
-      ((gx_nfa_hd2_rem & ~gx_nfa_take_mask[SLOTS+:SLOTS]) == {SLOTS{1'b0}});
+  // Slots whose marked target shares the dedup bank of a marked target
+  function [SLOTS-1:0] gx_nfa_clash_of;
+    input [SLOTS*KEY_W-1:0] keys;
+    input [KEY_W-1:0] key;
+    integer n;
+    begin
+      for (n = 0; n < SLOTS; n = n + 1)
+      gx_nfa_clash_of[n] = key[0] && keys[n*KEY_W] && keys[n*KEY_W+1+:DB_W] == key[1+:DB_W];
+    end
+  endfunction
 
-  assign gx_nfa_hd_valid = gx_nfa_of_count_q[gx_nfa_take_step] != {(OF_IW + 1) {1'b0}};
-  assign gx_nfa_hd_single = gx_nfa_of_count_q[gx_nfa_take_step] == {{OF_IW{1'b0}}, 1'b1};
-  assign gx_nfa_hd_acc = gx_nfa_of_acc_q[gx_nfa_take_step][gx_nfa_of_rd_q[gx_nfa_take_step]];
-  assign gx_nfa_hd_group = gx_nfa_hd;
-  assign gx_nfa_hd2_valid = gx_nfa_of_count_q[gx_nfa_take_step] > {{OF_IW{1'b0}}, 1'b1};
-  assign gx_nfa_hd2_double = gx_nfa_of_count_q[gx_nfa_take_step] == {{(OF_IW - 1) {1'b0}}, 2'd2};
-  assign gx_nfa_hd2_acc = gx_nfa_of_acc_q[gx_nfa_take_step][gx_nfa_of_rd2];
-  assign gx_nfa_hd2_group = gx_nfa_hd2;
-  assign gx_nfa_pend_zero = gx_nfa_pend_q[gx_nfa_take_step] == {PEND_W{1'b0}};
+  genvar gs;
+  generate
+    for (gs = 0; gs < NSTEP; gs = gs + 1) begin : g_offer
+      reg [1:0] gx_nfa_rf_v_q;
+      reg [GX_TGT_W-1:0] gx_nfa_rf_offer0_q;
+      reg [GX_TGT_W-1:0] gx_nfa_rf_offer1_q;
+      reg [1:0] gx_nfa_rf_acc_q;
+      wire [SLOTS-1:0] gx_nfa_rf_taken_q = gx_nfa_of_taken_q[gs];
+      wire [OF_IW-1:0] gx_nfa_rf_rd = gx_nfa_of_rd_q[gs];
+      wire [OF_IW-1:0] gx_nfa_rf_rd2 = gx_nfa_rf_rd + 1'b1;
+      wire [GROUP_W-1:0] gx_nfa_rf_hd = gx_nfa_of_q[gs][gx_nfa_rf_rd];
+      wire [GROUP_W-1:0] gx_nfa_rf_hd2 = gx_nfa_of_q[gs][gx_nfa_rf_rd2];
+      wire [SLOTS-1:0] gx_nfa_rf_hd_acc = gx_nfa_of_acc_q[gs][gx_nfa_rf_rd];
+      wire [SLOTS-1:0] gx_nfa_rf_hd2_acc = gx_nfa_of_acc_q[gs][gx_nfa_rf_rd2];
+      wire gx_nfa_rf_hd_v = gx_nfa_of_count_q[gs] != {(OF_IW + 1) {1'b0}};
+      wire gx_nfa_rf_hd2_v = gx_nfa_of_count_q[gs] > {{OF_IW{1'b0}}, 1'b1};
+      reg [SLOTS-1:0] gx_nfa_rf_hd_left;
+      reg [SLOTS-1:0] gx_nfa_rf_hd2_left;
+      reg [SLOTS*KEY_W-1:0] gx_nfa_rf_hd_keys;
+      integer n;
+
+      // Mark the slots left in the head and the next group
+      always @* begin
+        for (n = 0; n < SLOTS; n = n + 1) begin
+          gx_nfa_rf_hd_keys[n*KEY_W+:KEY_W] = gx_nfa_rf_hd[n*GX_TGT_W+1+:KEY_W];
+          gx_nfa_rf_hd_left[n] = gx_nfa_rf_hd_v && gx_nfa_rf_hd[n*GX_TGT_W] &&
+              !gx_nfa_rf_taken_q[n];
+          gx_nfa_rf_hd2_left[n] = gx_nfa_rf_hd2_v && gx_nfa_rf_hd2[n*GX_TGT_W];
+        end
+      end
+
+      // Pick a pair: the head's first target, and a second that avoids its dedup bank where
+      // the head allows, else the first of the next group
+      wire [GI_W-1:0] gx_nfa_rf_first = gx_nfa_first_of(gx_nfa_rf_hd_left);
+      wire [SLOTS-1:0] gx_nfa_rf_first_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << gx_nfa_rf_first;
+      wire [GX_TGT_W-1:0] gx_nfa_rf_fill0 = gx_nfa_rf_hd[gx_nfa_rf_first*GX_TGT_W+:GX_TGT_W];
+      wire [SLOTS-1:0] gx_nfa_rf_alt = gx_nfa_rf_hd_left & ~gx_nfa_rf_first_bit;
+      wire [SLOTS-1:0] gx_nfa_rf_alt_ok = gx_nfa_rf_alt & ~gx_nfa_clash_of(
+          gx_nfa_rf_hd_keys, gx_nfa_rf_fill0[1+:KEY_W]
+      );
+      wire gx_nfa_rf_second_v = gx_nfa_rf_alt != {SLOTS{1'b0}};
+      wire [GI_W-1:0] gx_nfa_rf_second = gx_nfa_first_of(
+          (gx_nfa_rf_alt_ok != {SLOTS{1'b0}}) ? gx_nfa_rf_alt_ok : gx_nfa_rf_alt
+      );
+      wire [SLOTS-1:0] gx_nfa_rf_second_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << gx_nfa_rf_second;
+      wire [GI_W-1:0] gx_nfa_rf_third = gx_nfa_first_of(gx_nfa_rf_hd2_left);
+      wire [SLOTS-1:0] gx_nfa_rf_third_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << gx_nfa_rf_third;
+      wire gx_nfa_rf_third_v = gx_nfa_rf_hd2_left != {SLOTS{1'b0}};
+      wire gx_nfa_rf_fill0_v = gx_nfa_rf_hd_v;
+      wire gx_nfa_rf_fill1_v = gx_nfa_rf_second_v || gx_nfa_rf_third_v;
+      wire [GX_TGT_W-1:0] gx_nfa_rf_fill1 = gx_nfa_rf_second_v ?
+          gx_nfa_rf_hd[gx_nfa_rf_second*GX_TGT_W+:GX_TGT_W] :
+          gx_nfa_rf_hd2[gx_nfa_rf_third*GX_TGT_W+:GX_TGT_W];
+      wire gx_nfa_rf_fill0_acc = gx_nfa_rf_hd_acc[gx_nfa_rf_first];
+      wire gx_nfa_rf_fill1_acc = gx_nfa_rf_second_v ? gx_nfa_rf_hd_acc[gx_nfa_rf_second] :
+          gx_nfa_rf_hd2_acc[gx_nfa_rf_third];
+
+      // Prepare the FIFO state after drawing the pair
+      wire gx_nfa_rf_hd_rest2 = (gx_nfa_rf_alt & ~gx_nfa_rf_second_bit) != {SLOTS{1'b0}};
+      wire gx_nfa_rf_hd2_rest = (gx_nfa_rf_hd2_left & ~gx_nfa_rf_third_bit) != {SLOTS{1'b0}};
+      wire [1:0] gx_nfa_rf_pops2 = gx_nfa_rf_second_v ? (gx_nfa_rf_hd_rest2 ? 2'd0 : 2'd1) :
+          (gx_nfa_rf_hd2_rest ? 2'd1 : 2'd2);
+      reg [SLOTS-1:0] gx_nfa_rf_taken2;
+      always @* begin
+        if (gx_nfa_rf_second_v && gx_nfa_rf_hd_rest2)
+          gx_nfa_rf_taken2 = gx_nfa_rf_taken_q | gx_nfa_rf_first_bit | gx_nfa_rf_second_bit;
+        else if (!gx_nfa_rf_second_v && gx_nfa_rf_hd2_rest) gx_nfa_rf_taken2 = gx_nfa_rf_third_bit;
+        else gx_nfa_rf_taken2 = {SLOTS{1'b0}};
+      end
+
+      // Pick a single refill beside each held offer, avoiding that offer's dedup bank
+      wire [SLOTS-1:0] gx_nfa_rf_ok0 = gx_nfa_rf_hd_left & ~gx_nfa_clash_of(
+          gx_nfa_rf_hd_keys, gx_nfa_rf_offer0_q[1+:KEY_W]
+      );
+      wire [SLOTS-1:0] gx_nfa_rf_ok1 = gx_nfa_rf_hd_left & ~gx_nfa_clash_of(
+          gx_nfa_rf_hd_keys, gx_nfa_rf_offer1_q[1+:KEY_W]
+      );
+      wire [GI_W-1:0] gx_nfa_rf_by0 = (gx_nfa_rf_ok0 != {SLOTS{1'b0}}) ? gx_nfa_first_of(
+          gx_nfa_rf_ok0
+      ) : gx_nfa_rf_first;
+      wire [GI_W-1:0] gx_nfa_rf_by1 = (gx_nfa_rf_ok1 != {SLOTS{1'b0}}) ? gx_nfa_first_of(
+          gx_nfa_rf_ok1
+      ) : gx_nfa_rf_first;
+      wire [SLOTS-1:0] gx_nfa_rf_by0_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << gx_nfa_rf_by0;
+      wire [SLOTS-1:0] gx_nfa_rf_by1_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << gx_nfa_rf_by1;
+      wire [SLOTS-1:0] gx_nfa_rf_by0_rest = gx_nfa_rf_hd_left & ~gx_nfa_rf_by0_bit;
+      wire [SLOTS-1:0] gx_nfa_rf_by1_rest = gx_nfa_rf_hd_left & ~gx_nfa_rf_by1_bit;
+
+      // Keep the offers the collector left and fill the free places from the refills
+      wire [1:0] gx_nfa_rf_take = (gx_nfa_take_step == gs[STEP_W-1:0]) ? gx_nfa_take : 2'b00;
+      wire gx_nfa_rf_keep0 = gx_nfa_rf_v_q[0] && !gx_nfa_rf_take[0];
+      wire gx_nfa_rf_keep1 = gx_nfa_rf_v_q[1] && !gx_nfa_rf_take[1];
+      wire gx_nfa_rf_keep_both = gx_nfa_rf_keep0 && gx_nfa_rf_keep1;
+      wire gx_nfa_rf_keep_one = gx_nfa_rf_keep0 ^ gx_nfa_rf_keep1;
+      wire [GI_W-1:0] gx_nfa_rf_by = gx_nfa_rf_keep0 ? gx_nfa_rf_by0 : gx_nfa_rf_by1;
+      wire [SLOTS-1:0] gx_nfa_rf_by_rest = gx_nfa_rf_keep0 ? gx_nfa_rf_by0_rest :
+          gx_nfa_rf_by1_rest;
+      wire [SLOTS-1:0] gx_nfa_rf_by_bit = gx_nfa_rf_keep0 ? gx_nfa_rf_by0_bit : gx_nfa_rf_by1_bit;
+      wire gx_nfa_rf_by_more = gx_nfa_rf_by_rest != {SLOTS{1'b0}};
+      reg [1:0] gx_nfa_rf_pops_n;
+      reg [SLOTS-1:0] gx_nfa_rf_taken_n;
+      always @* begin
+        gx_nfa_rf_pops_n  = 2'd0;
+        gx_nfa_rf_taken_n = gx_nfa_rf_taken_q;
+        if (gx_nfa_rf_keep_one && gx_nfa_rf_fill0_v) begin
+          gx_nfa_rf_pops_n = gx_nfa_rf_by_more ? 2'd0 : 2'd1;
+          gx_nfa_rf_taken_n = gx_nfa_rf_by_more ? (gx_nfa_rf_taken_q | gx_nfa_rf_by_bit) :
+              {SLOTS{1'b0}};
+        end else if (!gx_nfa_rf_keep0 && !gx_nfa_rf_keep1 && gx_nfa_rf_fill1_v) begin
+          gx_nfa_rf_pops_n  = gx_nfa_rf_pops2;
+          gx_nfa_rf_taken_n = gx_nfa_rf_taken2;
+        end else if (!gx_nfa_rf_keep0 && !gx_nfa_rf_keep1 && gx_nfa_rf_fill0_v) begin
+          gx_nfa_rf_pops_n  = 2'd1;
+          gx_nfa_rf_taken_n = {SLOTS{1'b0}};
+        end
+      end
+      assign gx_nfa_rf_pops[gs]  = gx_nfa_rf_pops_n;
+      assign gx_nfa_rf_taken[gs] = gx_nfa_rf_taken_n;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          gx_nfa_rf_v_q <= 2'b00;
+        end else begin
+          gx_nfa_rf_v_q[0] <= gx_nfa_rf_keep0 || gx_nfa_rf_keep1 || gx_nfa_rf_fill0_v;
+          gx_nfa_rf_v_q[1] <= gx_nfa_rf_keep_both || (gx_nfa_rf_keep_one && gx_nfa_rf_fill0_v) ||
+              gx_nfa_rf_fill1_v;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (gx_nfa_rf_keep1 && !gx_nfa_rf_keep0) begin
+          gx_nfa_rf_offer0_q <= gx_nfa_rf_offer1_q;
+          gx_nfa_rf_acc_q[0] <= gx_nfa_rf_acc_q[1];
+        end else if (!gx_nfa_rf_keep0) begin
+          gx_nfa_rf_offer0_q <= gx_nfa_rf_fill0;
+          gx_nfa_rf_acc_q[0] <= gx_nfa_rf_fill0_acc;
+        end
+        if (gx_nfa_rf_keep_one) begin
+          gx_nfa_rf_offer1_q <= gx_nfa_rf_hd[gx_nfa_rf_by*GX_TGT_W+:GX_TGT_W];
+          gx_nfa_rf_acc_q[1] <= gx_nfa_rf_hd_acc[gx_nfa_rf_by];
+        end else if (!gx_nfa_rf_keep_both) begin
+          gx_nfa_rf_offer1_q <= gx_nfa_rf_fill1;
+          gx_nfa_rf_acc_q[1] <= gx_nfa_rf_fill1_acc;
+        end
+      end
+
+      assign gx_nfa_offer_v[gs] = gx_nfa_rf_v_q;
+      assign gx_nfa_offer0[gs]  = gx_nfa_rf_offer0_q;
+      assign gx_nfa_offer1[gs]  = gx_nfa_rf_offer1_q;
+      assign gx_nfa_offer_a[gs] = gx_nfa_rf_acc_q;
+    end
+  endgenerate
+
+  assign gx_nfa_offer_valid = gx_nfa_offer_v[gx_nfa_take_step];
+  assign gx_nfa_offer_tgt = {gx_nfa_offer1[gx_nfa_take_step], gx_nfa_offer0[gx_nfa_take_step]};
+  assign gx_nfa_offer_acc = gx_nfa_offer_a[gx_nfa_take_step];
+  assign gx_nfa_drained = gx_nfa_pend_q[gx_nfa_take_step] == {PEND_W{1'b0}} &&
+      gx_nfa_of_count_q[gx_nfa_take_step] == {(OF_IW + 1) {1'b0}};
   assign gx_nfa_fault = gx_nfa_fault_q[gx_nfa_take_step];
 
   // Any work left in the lane
   always @* begin
     gx_nfa_busy = gx_nfa_iq_count_q != {(IQ_IW + 1) {1'b0}};
     for (k = 0; k < NSTEP; k = k + 1)
-    if (gx_nfa_pend_q[k] != {PEND_W{1'b0}} || gx_nfa_of_count_q[k] != {(OF_IW + 1) {1'b0}})
+    if (gx_nfa_pend_q[k] != {PEND_W{1'b0}} || gx_nfa_of_count_q[k] != {(OF_IW + 1) {1'b0}} ||
+        gx_nfa_offer_v[k] != 2'b00)
       gx_nfa_busy = 1'b1;
   end
 
