@@ -711,6 +711,8 @@ module gx_nfa_lane (
       ) : gx_nfa_rf_first;
       wire [SLOTS-1:0] gx_nfa_rf_by0_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << gx_nfa_rf_by0;
       wire [SLOTS-1:0] gx_nfa_rf_by1_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << gx_nfa_rf_by1;
+      wire [GX_TGT_W-1:0] gx_nfa_rf_by0_tgt = gx_nfa_rf_hd[gx_nfa_rf_by0*GX_TGT_W+:GX_TGT_W];
+      wire [GX_TGT_W-1:0] gx_nfa_rf_by1_tgt = gx_nfa_rf_hd[gx_nfa_rf_by1*GX_TGT_W+:GX_TGT_W];
       wire [SLOTS-1:0] gx_nfa_rf_by0_rest = gx_nfa_rf_hd_left & ~gx_nfa_rf_by0_bit;
       wire [SLOTS-1:0] gx_nfa_rf_by1_rest = gx_nfa_rf_hd_left & ~gx_nfa_rf_by1_bit;
 
@@ -720,7 +722,10 @@ module gx_nfa_lane (
       wire gx_nfa_rf_keep1 = gx_nfa_rf_v_q[1] && !gx_nfa_rf_take[1];
       wire gx_nfa_rf_keep_both = gx_nfa_rf_keep0 && gx_nfa_rf_keep1;
       wire gx_nfa_rf_keep_one = gx_nfa_rf_keep0 ^ gx_nfa_rf_keep1;
-      wire [GI_W-1:0] gx_nfa_rf_by = gx_nfa_rf_keep0 ? gx_nfa_rf_by0 : gx_nfa_rf_by1;
+      wire [GX_TGT_W-1:0] gx_nfa_rf_by_tgt = gx_nfa_rf_keep0 ? gx_nfa_rf_by0_tgt :
+          gx_nfa_rf_by1_tgt;
+      wire gx_nfa_rf_by_acc = gx_nfa_rf_keep0 ? gx_nfa_rf_hd_acc[gx_nfa_rf_by0] :
+          gx_nfa_rf_hd_acc[gx_nfa_rf_by1];
       wire [SLOTS-1:0] gx_nfa_rf_by_rest = gx_nfa_rf_keep0 ? gx_nfa_rf_by0_rest :
           gx_nfa_rf_by1_rest;
       wire [SLOTS-1:0] gx_nfa_rf_by_bit = gx_nfa_rf_keep0 ? gx_nfa_rf_by0_bit : gx_nfa_rf_by1_bit;
@@ -764,8 +769,8 @@ module gx_nfa_lane (
           gx_nfa_rf_acc_q[0] <= gx_nfa_rf_fill0_acc;
         end
         if (gx_nfa_rf_keep_one) begin
-          gx_nfa_rf_offer1_q <= gx_nfa_rf_hd[gx_nfa_rf_by*GX_TGT_W+:GX_TGT_W];
-          gx_nfa_rf_acc_q[1] <= gx_nfa_rf_hd_acc[gx_nfa_rf_by];
+          gx_nfa_rf_offer1_q <= gx_nfa_rf_by_tgt;
+          gx_nfa_rf_acc_q[1] <= gx_nfa_rf_by_acc;
         end else if (!gx_nfa_rf_keep_both) begin
           gx_nfa_rf_offer1_q <= gx_nfa_rf_fill1;
           gx_nfa_rf_acc_q[1] <= gx_nfa_rf_fill1_acc;

@@ -250,9 +250,22 @@ module gx_nfa_chk #(
         pend_no_wrap :
         assert property (@(posedge clk) disable iff (!rst_n)
           g_lane[gl].u_lane.gx_nfa_pend_q[gs] <= 6'd40);
+        offer_packed :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          g_lane[gl].u_lane.g_offer[gs].gx_nfa_rf_v_q[1] |->
+            g_lane[gl].u_lane.g_offer[gs].gx_nfa_rf_v_q[0]);
       end
     end
   endgenerate
+
+  // The collector takes only offered targets, and closes a step with none left on offer
+  take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (u_col.gx_nfa_take & ~u_col.gx_nfa_offer_valid) == '0);
+  close_offers_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gx_nfa_step_close |-> (u_col.gx_nfa_offer_valid & ~u_col.gx_nfa_take) == '0 &&
+      u_col.gx_nfa_drained == '1);
 
   // Credits: never more returned than start tags taken, and all of them back when idle
   integer credit_owed;
