@@ -16,7 +16,7 @@ split into four modules:
        idle flag
    * - ``gx_nfa_lane``
      - Issue queue, header and transition banks and probe pipeline of one lane,
-       with its output FIFOs
+       with its output FIFOs and offer registers
    * - ``gx_nfa_col``
      - Command queue, collector, operation register, outcome queue and the
        document-end rule
@@ -44,7 +44,7 @@ A step passes five parts of the unit in order.
 #. Each lane reads the state's header, builds the direct targets and probe
    keys, hashes the keys and walks the transition buckets of its own bank.
 #. The collector takes the targets of the oldest open step from the lanes'
-   output FIFOs, up to ``GX_SPW`` a cycle, and sends them to ``gx_stk`` as
+   offer registers, up to ``GX_SPW`` a cycle, and sends them to ``gx_stk`` as
    append operations. The first carries ``begin`` and the last ``commit``.
    Targets below ``ACCEPT_COUNT`` also go to the accept queue.
 #. The outcome queue resolves each closed step in order when ``gx_stk``
@@ -119,6 +119,10 @@ Lane pipeline
        predicate key against NONE and all 32 satisfied IDs), flag the targets
        below ``ACCEPT_COUNT``, push the group of twelve target slots to the
        output FIFO of its step, and spawn a continuation on the overflow bit
+   * - O
+     - ``g_offer[*].gx_nfa_rf_*_q``
+     - Hold the next two targets of each step tag for the collector, and
+       refill them from the head of the step's output FIFO
 
 A chain continuation reads the next bucket of the same bank, modulo
 ``GX_TBKT``, and the other probes of the lane keep flowing between its reads.
@@ -131,15 +135,28 @@ lane holds no more work of the step.
 Collector
 ~~~~~~~~~
 
-Each lane offers two candidates a cycle: the first two targets left in its
-head group, where the second avoids the first one's dedup bank when both are
-marked, or the head's last target and the first of the next group. Of the 16
-candidates (2 in the small build) the collector takes up to ``GX_SPW`` in
-order. A marked candidate is kept only when no earlier candidate of the same
+Each lane holds two offer registers per step tag, and the collector sees
+those of the step it is collecting. Of the 16 offers (2 in the small build)
+the collector takes up to ``GX_SPW`` in order and tells each lane which of its
+two left. The lane keeps the offers that were not taken and fills the free
+places from the head of the step's output FIFO in the same cycle. The refills
+are chosen from the FIFO's registers before the take is known, in three
+versions: a pair for two free places, and one target beside either held
+offer. The take only selects among these versions, and the FIFO's read
+pointer and taken slots follow the same selection. A pair is the head's first
+target and a second one that avoids its dedup bank when both are marked, or
+the first target of the next group when the head holds one. A single refill
+likewise avoids the dedup bank of the offer it joins where the head allows.
+Because of the offer registers, a group reaches the collector two cycles
+after it is pushed into the FIFO.
+
+A marked offer is kept only when no earlier candidate of the same
 cycle is marked in the same dedup bank (state mod ``GX_DBANKS``), so an
-operation never carries two marked states of one bank. Each candidate is
+operation never carries two marked states of one bank. Each offer is
 compared with every earlier one rather than through a chain across the
-lanes. The taken candidates are packed into the operation slots in order.
+lanes. The taken offers are packed into the operation slots in order. The
+step closes in the cycle that takes its last offers, once its issue has
+finished and every lane holds no work, group or offer of it besides those.
 The operation register has a skid register behind it, and the collector only
 looks at whether the skid register is full, so ``gx_stk_op_ready`` reaches no
 choice of targets. The front does not launch a step while the skid register
@@ -219,6 +236,7 @@ Memories
 
 The issue queues (8 states per lane), probe queues (8 items per lane), chain
 slots (4 per lane), output FIFOs (two step tags of eight groups per lane),
+offer registers (two step tags of two targets per lane),
 predicate banks (two), event queue (two), parent cache (16 words), command
 queue (eight), outcome queue (eight) and accept queue (64 in the large build,
 32 in the small) are flops.
@@ -304,10 +322,10 @@ Budgets
 
 The step bound is the parent count plus 16 cycles, from the cycle the step's
 first parent state enters a lane's header read to the cycle it resolves. A
-step with one parent state and a few targets resolves about 12 cycles after
+step with one parent state and a few targets resolves about 13 cycles after
 its first issue. A nesting level costs one step pipeline: the child launches
 one cycle after its parent's commit leaves the collector and issues one cycle
-later, and its first targets reach the collector five cycles after that.
+later, and its first targets reach the collector six cycles after that.
 
 The lanes take one state a cycle each, the collector takes ``GX_SPW``
 targets a cycle and at most two from one lane, and dedup takes one marked
@@ -327,51 +345,104 @@ Figures on the payment corpus
 
 ``make test TEST_ONLY=top_payment`` runs the corpus in both builds with no
 output backpressure and the input always valid. The figures below are from
-that target with ``GX_CREDITS`` at 8.
+that target with ``GX_CREDITS`` at 8 and a ``gx_res`` that takes one accept
+event a cycle. The columns "before" give the same run without the offer
+registers.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Large (target)
-     - Small (target)
+     - Large
+     - Large, before
+     - Small
+     - Small, before
+     - Target
    * - Throughput, bytes a cycle
-     - 2.33 (2.5)
-     - 0.999 (0.9)
-   * - Result header after the last beat
-     - 40 to 231 cycles, 94 of 96 documents over 48 (48)
-     - 40 to 47 cycles (48)
+     - 2.493
+     - 2.497
+     - 1.000
+     - 1.000
+     - 2.5 large, 0.9 small
+   * - Worst result header after the last beat, cycles
+     - 117
+     - 126
+     - 49
+     - 49
+     - 48
+   * - Documents with the header over 48 cycles
+     - 94 of 96
+     - 94 of 96
+     - 2 of 96
+     - 2 of 96
+     - none
    * - Steps past parent count plus 16
-     - 212 of 12,918, worst by 80 cycles (none)
-     - 0 of 13,221, worst slack 3 cycles (none)
+     - 25 of 12,918, worst by 26 cycles
+     - 33 of 12,918, worst by 35 cycles
+     - none of 13,221, worst slack 2 cycles
+     - none of 13,221, worst slack 3 cycles
+     - none
 
-In the large build the accept events outrun ``gx_res``, whose queue then
-holds the collector back. With a ``gx_res`` that takes one event a cycle the
-same run gives 2.496 bytes a cycle, 33 late steps (worst by 35 cycles) and
-still 94 headers over 48 cycles (worst 126). The step engine is then busy in
-almost every cycle: the collector takes targets in about 70% of the cycles
-(five a cycle on average), waits for the lanes in 16%, sends pops in 6% and
-waits for a first child's launch in 6%. The lanes are loaded unevenly (the
-busiest lane holds 0.18 of a step's states on average against an even 0.125),
-and a lane's own self-loop targets pass dedup one a cycle, because lane and
-dedup bank follow the same low state bits.
+The offer registers add one cycle between a lane's last group of a step and
+the step's close, which costs the large build 375 cycles over the corpus
+(0.18%). Their refills avoid a held offer's dedup bank, which the collector
+did not do before, and this shortens the late steps. Both builds miss their
+latency target and the large build its throughput target.
+
+Before the offer registers, the step engine was busy in almost every cycle
+of the large build: the collector took targets in about 70% of the cycles
+(five a cycle on average), waited for the lanes in 16%, sent pops in 6% and
+waited for a first child's launch in 6%. These shares were not measured
+again. The lanes are loaded unevenly (the busiest lane holds 0.18 of a
+step's states on average against an even 0.125), and a lane's own self-loop
+targets pass dedup one a cycle, because lane and dedup bank follow the same
+low state bits.
 
 Timing
 ~~~~~~
 
-The unit was synthesized alone for the large build at 480 MHz with the
-project's synthesis script, the ``synth`` target's command with ``gx_nfa`` as
-the top (``$(SYNTH_CMD) large gx_nfa build/synth``). It does not close. The
-worst slack is -1,675 ps by synthesis's own figure (ideal clock, wires by
-fan-out) and -751 ps in its layout estimate, on the loop from the collector's
-command register through a lane's output FIFO head, the choice of
-candidates and the packing of the operation, back to the lane's FIFO count
-and the command register. The netlist has 264,456 cells and 51,501
-registers, about half of them in the lanes' output FIFOs. The loop needs a
-register between the lanes and the collector: each lane would offer its next
-two targets of each step tag from registers, refilled from its groups by a
-choice made before the collector's take is known, so that the take only
-selects among refills. This is not done yet.
+The unit is synthesized alone for the large build at 480 MHz (2,083 ps) with
+the project's synthesis script, the ``synth`` target's command with
+``gx_nfa`` as the top (``$(SYNTH_CMD) large gx_nfa build/synth_nfa``). The
+script writes the worst paths of synthesis's own timing (ideal clock, wires
+by fan-out, before any repair) to ``gx_nfa_large.paths.rpt`` and its layout
+estimate to ``gx_nfa_large.estimate.rpt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before the offer registers
+     - With the offer registers
+   * - Worst slack, layout estimate
+     - -751 ps
+     - +11 ps
+   * - Worst slack, synthesis's own figure
+     - -1,675 ps
+     - -691 ps
+   * - Total negative slack, synthesis's own figure
+     - -4,869,914 ps
+     - -1,732,045 ps
+   * - Cells, registers
+     - 264,456, 51,501
+     - 278,169, 52,075
+
+Before the offer registers, the worst path in both figures was the loop from
+the collector's command register through a lane's output FIFO head, the
+choice of candidates and the packing of the operation, back to the lane's
+FIFO count and the command register. The offer registers cut that loop. The
+worst paths of the layout estimate now run from a lane's FIFO read pointer
+through the group read and the choice of a refill into the offer registers.
+When ``gx_nfa_lane`` is estimated as a module of its own, its paths from
+``gx_nfa_take_step`` to the offer outputs miss their share of the cycle by
+5 ps. That share is a budget of the estimate, and the full path through
+the collector meets timing in the unit's estimate.
+
+Synthesis's own figure is worst on a lane's probe issue: from the chain
+slots through the FIFO credit and the choice of the probe to the address of
+the transition RAM, where one small gate drives eight macro pins before
+repair. The layout estimate, which sizes such drivers, keeps the path above
+zero, so no stage was split there.
 
 Work credits
 ~~~~~~~~~~~~
@@ -461,5 +532,6 @@ overflow with sibling steps in flight around it.
 The checker holds the handshake, queue, lane queue, credit and idle
 assertions, and checks that each accepting state is sent once per document,
 that nothing but ``DOC_END`` follows an exception, that an operation carries
-at most one marked state per dedup bank and that a first child launches only
-after its parent's commit has left.
+at most one marked state per dedup bank, that the collector takes only
+offered targets and closes a step with no offer of it left, and that a first
+child launches only after its parent's commit has left.
