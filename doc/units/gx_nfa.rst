@@ -438,6 +438,13 @@ When ``gx_nfa_lane`` is estimated as a module of its own, its paths from
 5 ps. That share is a budget of the estimate, and the full path through
 the collector meets timing in the unit's estimate.
 
+The margin is smaller than the variation between synthesis runs. Two
+variants of the same logic (the slot reads of the refills written as
+selects, and the lane of each parent state registered with the word) missed
+the estimate by 111 ps and 171 ps, both on the issue stage's path from the
+parent word register into the lanes' issue queues. That path is the next one
+to split.
+
 Synthesis's own figure is worst on a lane's probe issue: from the chain
 slots through the FIFO credit and the choice of the probe to the address of
 the transition RAM, where one small gate drives eight macro pins before
