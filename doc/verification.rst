@@ -75,6 +75,11 @@ test in both builds, you can type::
 
    make test TEST_ONLY=top_payment
 
+The build ``large_pnr`` is the large build's structure at the reduced sizes
+of its layout variant (``rtl/gx_large_pnr.f``). Under ``GX_BUILD_LARGE_PNR``
+the testbench takes that variant's sizes, and ``top_smoke_large_pnr`` runs
+the smoke test on it.
+
 ``TEST_ONLY`` is a regular expression on test names, and an empty one runs
 everything. A top-level test is chosen by ``+GX_TEST=name`` and seeded by
 ``+GX_SEED=n``. These plusargs change its size:

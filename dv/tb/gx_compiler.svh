@@ -91,6 +91,28 @@ class gx_sizes;
       qid_w = 9;
       nstore_w = 11;
     end else begin
+`ifdef GX_BUILD_LARGE_PNR
+      // Large build structure at the layout variant's reduced sizes
+      queries = 512;
+      states = 2048;
+      syms = 1024;
+      preds = 256;
+      depth = 64;
+      active = 1024;
+      name_buckets = 256;
+      name_bucket_bits = 8;
+      name_store_words = 2048;
+      pred_buckets = 64;
+      pred_bucket_bits = 6;
+      trans_buckets = 256;
+      nfa_banks = 8;
+      word_states = 8;
+      state_w = 11;
+      nsym_w = 10;
+      pred_w = 8;
+      qid_w = 9;
+      nstore_w = 11;
+`else
       queries = 4096;
       states = 16384;
       syms = 8192;
@@ -110,6 +132,7 @@ class gx_sizes;
       pred_w = 11;
       qid_w = 12;
       nstore_w = 14;
+`endif
     end
     sym_w = nsym_w + 1;
     pkey_w = pred_w + 1;

@@ -261,7 +261,11 @@ class gx_image_sim;
     sizes  = new(small_build);
     reader = new();
     banks = small_build ? 2 : 8;
+`ifdef GX_BUILD_LARGE_PNR
+    home_bits = 8;
+`else
     home_bits = small_build ? 10 : 11;
+`endif
     bank_buckets = 1 << home_bits;
     clear_lane_figures();
   endfunction

@@ -135,8 +135,13 @@ class gx_model;
 
   function new(bit small_build);
     doc_limit    = 16777216;
+`ifdef GX_BUILD_LARGE_PNR
+    depth_limit  = 64;
+    active_limit = 1024;
+`else
     depth_limit  = small_build ? 64 : 256;
     active_limit = small_build ? 1024 : 8192;
+`endif
     counter      = null;
     item_buf     = new[4096];
   endfunction

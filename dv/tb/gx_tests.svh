@@ -42,10 +42,13 @@ class gx_tests;
   endfunction
 
   task run(string name);
+    string build = env.small_build ? "small" : "large";
+`ifdef GX_BUILD_LARGE_PNR
+    build = "large_pnr";
+`endif
     env.start();
     env.power_up();
-    $display("[%0d] test %s, seed %0d, %s build", env.ctl.cycle, name, seed,
-             env.small_build ? "small" : "large");
+    $display("[%0d] test %s, seed %0d, %s build", env.ctl.cycle, name, seed, build);
     case (name)
       "smoke": smoke();
       "random_wf": random_sets(0);

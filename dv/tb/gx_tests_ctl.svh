@@ -43,7 +43,11 @@ class gx_tests_ctl;
 
   function new(gx_env env);
     this.env = env;
+`ifdef GX_BUILD_LARGE_PNR
+    sweep_limit = 2048;
+`else
     sweep_limit = env.small_build ? 2048 : 16384;
+`endif
     ready_seen = 1;
   endfunction
 
