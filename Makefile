@@ -4,6 +4,7 @@ include tools/tools.mk
 include tools/pnr.mk
 
 BUILDS       := large small
+LINT_BUILDS  := $(BUILDS) large_pnr
 BUILD_DIR    := build
 JOBS         ?= $(shell nproc)
 TEST_ONLY    ?=
@@ -22,19 +23,19 @@ all: lint test elab
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	@for build in $(BUILDS); do \
+	@for build in $(LINT_BUILDS); do \
 	  echo "lint: Verilator, $$build build"; \
 	  verilator --lint-only -Wall --top-module gx_xpf dv/lint/waivers.vlt \
 	    -f rtl/gx_$$build.f -f rtl/ram/models.f || exit 1; \
 	done
-	@echo "lint: Verilator clean on $(BUILDS)"
+	@echo "lint: Verilator clean on $(LINT_BUILDS)"
 
 lint-slang:
-	@for build in $(BUILDS); do \
+	@for build in $(LINT_BUILDS); do \
 	  echo "lint: slang, $$build build"; \
 	  slang --quiet --top gx_xpf -f rtl/gx_$$build.f -f rtl/ram/models.f || exit 1; \
 	done
-	@echo "lint: slang clean on $(BUILDS)"
+	@echo "lint: slang clean on $(LINT_BUILDS)"
 
 # Unit and top-level tests, directed and random on fixed seeds
 test:
@@ -42,13 +43,13 @@ test:
 
 # Synthesis reads the whole design and refuses latches, loops and bad nets
 elab:
-	@for build in $(BUILDS); do \
+	@for build in $(LINT_BUILDS); do \
 	  echo "elab: $$build build"; \
 	  $(ELAB_CMD) $(ELAB_TOP_OPT) gx_xpf \
 	    $(foreach model,$(shell cat rtl/ram/models.f),$(ELAB_OURS_OPT) $(model)) \
 	    -f rtl/gx_$$build.f || exit 1; \
 	done
-	@echo "elab: no latch, loop, undriven or multiply driven net in $(BUILDS)"
+	@echo "elab: no latch, loop, undriven or multiply driven net in $(LINT_BUILDS)"
 
 # Full-size synthesis and timing of the large build, whole and unit by unit
 SYNTH_BLOCKS := gx_xpf gx_ing gx_lex gx_sym gx_prd gx_nfa gx_stk gx_res gx_csr
