@@ -482,8 +482,8 @@ module gx_nfa (
           end
         end
       end
-      if (gx_nfa_launch) gx_nfa_pc_idx_q <= {{(PC_IW - 1) {1'b0}}, 1'b1};
-      else if (gx_nfa_pc_load) gx_nfa_pc_idx_q <= gx_nfa_pc_idx_q + 1'b1;
+      if (gx_nfa_launch || gx_nfa_pc_load)
+        gx_nfa_pc_idx_q <= gx_nfa_launch ? {{(PC_IW - 1) {1'b0}}, 1'b1} : gx_nfa_pc_idx_q + 1'b1;
     end
   end
 

@@ -420,11 +420,12 @@ module gx_nfa_col (
 
       // Raise each document's failure once
       gx_nfa_table_fault <= gx_nfa_res_report && gx_nfa_oc_table;
+      if (gx_nfa_cmd_doc_end || gx_nfa_end_wait_q && gx_nfa_res_fail && gx_nfa_resolve)
+        gx_nfa_end_failed_q <= !gx_nfa_cmd_doc_end || gx_nfa_doc_failed_q ||
+            (gx_nfa_res_fail && gx_nfa_resolve);
       if (gx_nfa_cmd_doc_end) begin
         gx_nfa_doc_failed_q <= 1'b0;
-        gx_nfa_end_failed_q <= gx_nfa_doc_failed_q || (gx_nfa_res_fail && gx_nfa_resolve);
       end else if (gx_nfa_end_wait_q) begin
-        if (gx_nfa_res_fail && gx_nfa_resolve) gx_nfa_end_failed_q <= 1'b1;
         if (gx_nfa_cmd_exc_out) gx_nfa_doc_failed_q <= 1'b1;
       end else if (gx_nfa_res_fail && gx_nfa_resolve || gx_nfa_cmd_exc_out) begin
         gx_nfa_doc_failed_q <= 1'b1;

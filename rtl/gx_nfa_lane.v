@@ -615,6 +615,29 @@ module gx_nfa_lane (
     end
   endfunction
 
+  // Target and accept bit of one slot. A loop over the slots keeps an index past the last
+  // slot from reading past the group, so synthesis gives it a defined value.
+  function [GX_TGT_W-1:0] gx_nfa_slot_of;
+    input [GROUP_W-1:0] group;
+    input [GI_W-1:0] idx;
+    integer n;
+    begin
+      gx_nfa_slot_of = {GX_TGT_W{1'b0}};
+      for (n = 0; n < SLOTS; n = n + 1)
+      if (idx == n[GI_W-1:0]) gx_nfa_slot_of = group[n*GX_TGT_W+:GX_TGT_W];
+    end
+  endfunction
+
+  function gx_nfa_acc_of;
+    input [SLOTS-1:0] acc;
+    input [GI_W-1:0] idx;
+    integer n;
+    begin
+      gx_nfa_acc_of = 1'b0;
+      for (n = 0; n < SLOTS; n = n + 1) if (idx == n[GI_W-1:0]) gx_nfa_acc_of = acc[n];
+    end
+  endfunction
+
   // Slots whose marked target shares the dedup bank of a marked target
   function [SLOTS-1:0] gx_nfa_clash_of;
     input [SLOTS*KEY_W-1:0] keys;
@@ -661,7 +684,7 @@ module gx_nfa_lane (
       // the head allows, else the first of the next group
       wire [GI_W-1:0] gx_nfa_rf_first = gx_nfa_first_of(gx_nfa_rf_hd_left);
       wire [SLOTS-1:0] gx_nfa_rf_first_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << gx_nfa_rf_first;
-      wire [GX_TGT_W-1:0] gx_nfa_rf_fill0 = gx_nfa_rf_hd[gx_nfa_rf_first*GX_TGT_W+:GX_TGT_W];
+      wire [GX_TGT_W-1:0] gx_nfa_rf_fill0 = gx_nfa_slot_of(gx_nfa_rf_hd, gx_nfa_rf_first);
       wire [SLOTS-1:0] gx_nfa_rf_alt = gx_nfa_rf_hd_left & ~gx_nfa_rf_first_bit;
       wire [SLOTS-1:0] gx_nfa_rf_alt_ok = gx_nfa_rf_alt & ~gx_nfa_clash_of(
           gx_nfa_rf_hd_keys, gx_nfa_rf_fill0[1+:KEY_W]
@@ -676,12 +699,17 @@ module gx_nfa_lane (
       wire gx_nfa_rf_third_v = gx_nfa_rf_hd2_left != {SLOTS{1'b0}};
       wire gx_nfa_rf_fill0_v = gx_nfa_rf_hd_v;
       wire gx_nfa_rf_fill1_v = gx_nfa_rf_second_v || gx_nfa_rf_third_v;
-      wire [GX_TGT_W-1:0] gx_nfa_rf_fill1 = gx_nfa_rf_second_v ?
-          gx_nfa_rf_hd[gx_nfa_rf_second*GX_TGT_W+:GX_TGT_W] :
-          gx_nfa_rf_hd2[gx_nfa_rf_third*GX_TGT_W+:GX_TGT_W];
-      wire gx_nfa_rf_fill0_acc = gx_nfa_rf_hd_acc[gx_nfa_rf_first];
-      wire gx_nfa_rf_fill1_acc = gx_nfa_rf_second_v ? gx_nfa_rf_hd_acc[gx_nfa_rf_second] :
-          gx_nfa_rf_hd2_acc[gx_nfa_rf_third];
+      wire [GX_TGT_W-1:0] gx_nfa_rf_fill1 = gx_nfa_rf_second_v ? gx_nfa_slot_of(
+          gx_nfa_rf_hd, gx_nfa_rf_second
+      ) : gx_nfa_slot_of(
+          gx_nfa_rf_hd2, gx_nfa_rf_third
+      );
+      wire gx_nfa_rf_fill0_acc = gx_nfa_acc_of(gx_nfa_rf_hd_acc, gx_nfa_rf_first);
+      wire gx_nfa_rf_fill1_acc = gx_nfa_rf_second_v ? gx_nfa_acc_of(
+          gx_nfa_rf_hd_acc, gx_nfa_rf_second
+      ) : gx_nfa_acc_of(
+          gx_nfa_rf_hd2_acc, gx_nfa_rf_third
+      );
 
       // Prepare the FIFO state after drawing the pair
       wire gx_nfa_rf_hd_rest2 = (gx_nfa_rf_alt & ~gx_nfa_rf_second_bit) != {SLOTS{1'b0}};
@@ -711,8 +739,8 @@ module gx_nfa_lane (
       ) : gx_nfa_rf_first;
       wire [SLOTS-1:0] gx_nfa_rf_by0_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << gx_nfa_rf_by0;
       wire [SLOTS-1:0] gx_nfa_rf_by1_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << gx_nfa_rf_by1;
-      wire [GX_TGT_W-1:0] gx_nfa_rf_by0_tgt = gx_nfa_rf_hd[gx_nfa_rf_by0*GX_TGT_W+:GX_TGT_W];
-      wire [GX_TGT_W-1:0] gx_nfa_rf_by1_tgt = gx_nfa_rf_hd[gx_nfa_rf_by1*GX_TGT_W+:GX_TGT_W];
+      wire [GX_TGT_W-1:0] gx_nfa_rf_by0_tgt = gx_nfa_slot_of(gx_nfa_rf_hd, gx_nfa_rf_by0);
+      wire [GX_TGT_W-1:0] gx_nfa_rf_by1_tgt = gx_nfa_slot_of(gx_nfa_rf_hd, gx_nfa_rf_by1);
       wire [SLOTS-1:0] gx_nfa_rf_by0_rest = gx_nfa_rf_hd_left & ~gx_nfa_rf_by0_bit;
       wire [SLOTS-1:0] gx_nfa_rf_by1_rest = gx_nfa_rf_hd_left & ~gx_nfa_rf_by1_bit;
 
@@ -724,8 +752,11 @@ module gx_nfa_lane (
       wire gx_nfa_rf_keep_one = gx_nfa_rf_keep0 ^ gx_nfa_rf_keep1;
       wire [GX_TGT_W-1:0] gx_nfa_rf_by_tgt = gx_nfa_rf_keep0 ? gx_nfa_rf_by0_tgt :
           gx_nfa_rf_by1_tgt;
-      wire gx_nfa_rf_by_acc = gx_nfa_rf_keep0 ? gx_nfa_rf_hd_acc[gx_nfa_rf_by0] :
-          gx_nfa_rf_hd_acc[gx_nfa_rf_by1];
+      wire gx_nfa_rf_by_acc = gx_nfa_rf_keep0 ? gx_nfa_acc_of(
+          gx_nfa_rf_hd_acc, gx_nfa_rf_by0
+      ) : gx_nfa_acc_of(
+          gx_nfa_rf_hd_acc, gx_nfa_rf_by1
+      );
       wire [SLOTS-1:0] gx_nfa_rf_by_rest = gx_nfa_rf_keep0 ? gx_nfa_rf_by0_rest :
           gx_nfa_rf_by1_rest;
       wire [SLOTS-1:0] gx_nfa_rf_by_bit = gx_nfa_rf_keep0 ? gx_nfa_rf_by0_bit : gx_nfa_rf_by1_bit;
