@@ -356,8 +356,7 @@ module gx_res (
     end else begin
       if (gx_res_ef_push) gx_res_ef_wr_q <= gx_res_ef_wr_q + 1'b1;
       if (gx_res_ef_pop) gx_res_ef_rd_q <= gx_res_ef_rd_q + 1'b1;
-      if (gx_res_ef_push && !gx_res_ef_pop) gx_res_ef_used_q <= gx_res_ef_used_q + 1'b1;
-      else if (!gx_res_ef_push && gx_res_ef_pop) gx_res_ef_used_q <= gx_res_ef_used_q - 1'b1;
+      gx_res_ef_used_q <= gx_res_ef_used_q + gx_res_ef_push - gx_res_ef_pop;
     end
   end
 
@@ -387,10 +386,10 @@ module gx_res (
       gx_res_busy_q      <= 2'b00;
       gx_res_fail_q      <= 2'b00;
     end else begin
-      if (gx_res_iss_first && gx_res_iss_multi) gx_res_iss_state_q <= ISS_REST;
-      else if (gx_res_iss_last) gx_res_iss_state_q <= ISS_NEXT;
-      if (gx_res_iss_first || gx_res_iss_exc) gx_res_iss_open_q <= 1'b1;
-      else if (gx_res_iss_mark) gx_res_iss_open_q <= 1'b0;
+      if (gx_res_iss_first && gx_res_iss_multi || gx_res_iss_last)
+        gx_res_iss_state_q <= (gx_res_iss_first && gx_res_iss_multi) ? ISS_REST : ISS_NEXT;
+      if (gx_res_iss_first || gx_res_iss_exc || gx_res_iss_mark)
+        gx_res_iss_open_q <= gx_res_iss_first || gx_res_iss_exc;
       if (gx_res_iss_mark) begin
         gx_res_busy_q[gx_res_iss_buf_q] <= 1'b1;
         gx_res_iss_buf_q <= !gx_res_iss_buf_q;
@@ -412,12 +411,9 @@ module gx_res (
 
   // Step through the items of a list
   always @(posedge clk) begin
-    if (gx_res_iss_first) begin
-      gx_res_iss_addr_q <= gx_res_head_first + 1'b1;
-      gx_res_iss_left_q <= gx_res_head_items - 1'b1;
-    end else if (gx_res_iss_state_q == ISS_REST) begin
-      gx_res_iss_addr_q <= gx_res_iss_addr_q + 1'b1;
-      gx_res_iss_left_q <= gx_res_iss_left_q - 1'b1;
+    if (gx_res_iss_first || gx_res_iss_state_q == ISS_REST) begin
+      gx_res_iss_addr_q <= (gx_res_iss_first ? gx_res_head_first : gx_res_iss_addr_q) + 1'b1;
+      gx_res_iss_left_q <= (gx_res_iss_first ? gx_res_head_items : gx_res_iss_left_q) - 1'b1;
     end
   end
 

@@ -306,8 +306,7 @@ module gx_res_out (
     end else begin
       if (gx_res_s2_valid_q) gx_res_wf_wr_q <= gx_res_wf_wr_q + 1'b1;
       if (gx_res_wf_pop) gx_res_wf_rd_q <= gx_res_wf_rd_q + 1'b1;
-      if (gx_res_s2_valid_q && !gx_res_wf_pop) gx_res_wf_used_q <= gx_res_wf_used_q + 1'b1;
-      else if (!gx_res_s2_valid_q && gx_res_wf_pop) gx_res_wf_used_q <= gx_res_wf_used_q - 1'b1;
+      gx_res_wf_used_q <= gx_res_wf_used_q + gx_res_s2_valid_q - gx_res_wf_pop;
     end
   end
 
@@ -504,8 +503,7 @@ module gx_res_out (
     end else begin
       if (gx_res_of_push) gx_res_of_wr_q <= gx_res_of_wr_q + 1'b1;
       if (gx_res_of_pop) gx_res_of_rd_q <= gx_res_of_rd_q + 1'b1;
-      if (gx_res_of_push && !gx_res_of_pop) gx_res_of_used_q <= gx_res_of_used_q + 1'b1;
-      else if (!gx_res_of_push && gx_res_of_pop) gx_res_of_used_q <= gx_res_of_used_q - 1'b1;
+      gx_res_of_used_q <= gx_res_of_used_q + gx_res_of_push - gx_res_of_pop;
     end
   end
 
