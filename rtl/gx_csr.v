@@ -327,23 +327,17 @@ module gx_csr (
       gx_csr_ar_word_q <= {GX_CSR_WORD_W{1'b0}};
       gx_csr_wdata_q   <= {GX_CSR_DATA_W{1'b0}};
     end else begin
+      if (gx_csr_aw_take || gx_csr_wr_go) gx_csr_aw_held_q <= gx_csr_aw_take;
       if (gx_csr_aw_take) begin
-        gx_csr_aw_held_q <= 1'b1;
         gx_csr_aw_word_q <= gx_csr_awword;
-      end else if (gx_csr_wr_go) begin
-        gx_csr_aw_held_q <= 1'b0;
       end
+      if (gx_csr_w_take || gx_csr_wr_go) gx_csr_w_held_q <= gx_csr_w_take;
       if (gx_csr_w_take) begin
-        gx_csr_w_held_q <= 1'b1;
-        gx_csr_wdata_q  <= s_axil_wdata;
-      end else if (gx_csr_wr_go) begin
-        gx_csr_w_held_q <= 1'b0;
+        gx_csr_wdata_q <= s_axil_wdata;
       end
+      if (gx_csr_ar_take || gx_csr_rd_go) gx_csr_ar_held_q <= gx_csr_ar_take;
       if (gx_csr_ar_take) begin
-        gx_csr_ar_held_q <= 1'b1;
         gx_csr_ar_word_q <= gx_csr_arword;
-      end else if (gx_csr_rd_go) begin
-        gx_csr_ar_held_q <= 1'b0;
       end
     end
   end
@@ -353,27 +347,24 @@ module gx_csr (
     if (!rst_n) begin
       gx_csr_tbl_req_q <= 1'b0;
       gx_csr_tbl_we_q  <= 1'b0;
-    end else if (gx_csr_tbl_go) begin
-      gx_csr_tbl_req_q <= 1'b1;
-      gx_csr_tbl_we_q  <= gx_csr_cmd_write;
-    end else if (gx_csr_tbl_ack) begin
-      gx_csr_tbl_req_q <= 1'b0;
+    end else begin
+      if (gx_csr_tbl_go || gx_csr_tbl_ack) gx_csr_tbl_req_q <= gx_csr_tbl_go;
+      if (gx_csr_tbl_go) gx_csr_tbl_we_q <= gx_csr_cmd_write;
     end
   end
 
   // Answer a write
+  wire gx_csr_wr_answer = gx_csr_wr_go && !gx_csr_tbl_go;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gx_csr_bvalid_q <= 1'b0;
       gx_csr_bresp_q  <= GX_CSR_RESP_OKAY;
-    end else if (gx_csr_wr_go && !gx_csr_tbl_go) begin
-      gx_csr_bvalid_q <= 1'b1;
-      gx_csr_bresp_q  <= gx_csr_reject ? GX_CSR_RESP_SLVERR : GX_CSR_RESP_OKAY;
-    end else if (gx_csr_tbl_ack) begin
-      gx_csr_bvalid_q <= 1'b1;
-      gx_csr_bresp_q  <= GX_CSR_RESP_OKAY;
-    end else if (s_axil_bready) begin
-      gx_csr_bvalid_q <= 1'b0;
+    end else begin
+      if (gx_csr_wr_answer || gx_csr_tbl_ack || s_axil_bready)
+        gx_csr_bvalid_q <= gx_csr_wr_answer || gx_csr_tbl_ack;
+      if (gx_csr_wr_answer || gx_csr_tbl_ack)
+        gx_csr_bresp_q <= (gx_csr_wr_answer && gx_csr_reject) ? GX_CSR_RESP_SLVERR :
+            GX_CSR_RESP_OKAY;
     end
   end
 
@@ -419,14 +410,15 @@ module gx_csr (
         stage_word = 0; stage_word < GX_CSR_STAGE_WORDS; stage_word = stage_word + 1
     ) begin : g_stage
       localparam [3:0] GX_CSR_WORD = stage_word;
+      wire gx_csr_stage_read = gx_csr_tbl_ack && !gx_csr_tbl_we_q;
+      wire gx_csr_stage_write = gx_csr_wr_go && gx_csr_wr_data &&
+          gx_csr_wr_data_word == GX_CSR_WORD;
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           gx_csr_tbl_data_q[GX_CSR_DATA_W*stage_word+:GX_CSR_DATA_W] <= {GX_CSR_DATA_W{1'b0}};
-        end else if (gx_csr_tbl_ack && !gx_csr_tbl_we_q) begin
-          gx_csr_tbl_data_q[GX_CSR_DATA_W*stage_word+:GX_CSR_DATA_W] <=
-              gx_csr_tbl_rdata[GX_CSR_DATA_W*stage_word+:GX_CSR_DATA_W];
-        end else if (gx_csr_wr_go && gx_csr_wr_data && gx_csr_wr_data_word == GX_CSR_WORD) begin
-          gx_csr_tbl_data_q[GX_CSR_DATA_W*stage_word+:GX_CSR_DATA_W] <= gx_csr_wdata_q;
+        end else if (gx_csr_stage_read || gx_csr_stage_write) begin
+          gx_csr_tbl_data_q[GX_CSR_DATA_W*stage_word+:GX_CSR_DATA_W] <= gx_csr_stage_read ?
+              gx_csr_tbl_rdata[GX_CSR_DATA_W*stage_word+:GX_CSR_DATA_W] : gx_csr_wdata_q;
         end
       end
     end
