@@ -369,6 +369,32 @@ module gx_stk #(
     end
   endfunction
 
+  // Segment reads. Each selects its row by a loop over the rows, so that synthesis sees no
+  // read past the table and gives every read a defined value.
+  wire [DEPTH_W-1:0] gx_stk_rd_row;
+  wire [DEPTH_W-1:0] gx_stk_rd_depth_q;
+  wire [DEPTH_W-1:0] gx_stk_rd_next = gx_stk_rd_depth_q + 1'b1;
+  reg [SL_AW-1:0] gx_stk_top_start;
+  reg [USED_W-1:0] gx_stk_top_used;
+  reg [SL_AW-1:0] gx_stk_rd_start;
+  reg [SL_AW-1:0] gx_stk_next_start;
+  integer row;
+  always @* begin
+    gx_stk_top_start  = {SL_AW{1'b0}};
+    gx_stk_top_used   = {USED_W{1'b0}};
+    gx_stk_rd_start   = {SL_AW{1'b0}};
+    gx_stk_next_start = {SL_AW{1'b0}};
+    for (row = 0; row <= DEPTH; row = row + 1) begin
+      if (gx_stk_row(gx_stk_top_q) == row[DEPTH_W-1:0]) begin
+        gx_stk_top_start = gx_stk_seg_start_q[row];
+        gx_stk_top_used  = gx_stk_seg_used_q[row];
+      end
+      if (gx_stk_row(gx_stk_rd_row) == row[DEPTH_W-1:0]) gx_stk_rd_start = gx_stk_seg_start_q[row];
+      if (gx_stk_row(gx_stk_rd_next) == row[DEPTH_W-1:0])
+        gx_stk_next_start = gx_stk_seg_start_q[row];
+    end
+  end
+
   // Place the kept states behind the partial word
   reg [CNT_W-1:0] gx_stk_pos[0:SPW-1];
   reg [2*SPW*STATE_W-1:0] gx_stk_line;
@@ -490,8 +516,8 @@ module gx_stk #(
 
         if (gx_stk_pop_s3) begin
           gx_stk_top_q  <= gx_stk_top_q - 1'b1;
-          gx_stk_wptr_q <= gx_stk_seg_start_q[gx_stk_row(gx_stk_top_q)];
-          gx_stk_used_q <= gx_stk_seg_used_q[gx_stk_row(gx_stk_top_q)];
+          gx_stk_wptr_q <= gx_stk_top_start;
+          gx_stk_used_q <= gx_stk_top_used;
         end
 
         if (gx_stk_reset_s3) begin
@@ -509,14 +535,8 @@ module gx_stk #(
   assign gx_stk_depth = gx_stk_top_q;
 
   // Segment bounds for the reader
-  wire [DEPTH_W-1:0] gx_stk_rd_row;
-  wire [DEPTH_W-1:0] gx_stk_rd_depth_q;
-  wire [SL_AW-1:0] gx_stk_rd_start = gx_stk_seg_start_q[gx_stk_row(gx_stk_rd_row)];
-  wire [DEPTH_W-1:0] gx_stk_rd_next = gx_stk_rd_depth_q + 1'b1;
   wire [SL_AW-1:0] gx_stk_rd_end =
-      (gx_stk_rd_depth_q == DEPTH[DEPTH_W-1:0]) ? gx_stk_wptr_q : gx_stk_seg_start_q[gx_stk_row(
-      gx_stk_rd_next
-  )];
+      (gx_stk_rd_depth_q == DEPTH[DEPTH_W-1:0]) ? gx_stk_wptr_q : gx_stk_next_start;
   wire gx_stk_rd_idle;
 
   gx_stk_list #(
