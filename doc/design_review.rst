@@ -171,7 +171,7 @@ target.
        forwarding buffer, so a level costs one step pipeline
      - ``top_latency_cases_large`` (cases ``r16_nested_ending`` and
        ``r16_backlog_ending``, header within 48 cycles), latency histogram of
-       ``top_payment_large``. Missed at 58 and 132 cycles (known issue)
+       ``top_payment_large``. Missed at 63 and 140 cycles (known issue)
    * - R17
      - An element steps 129 states and keeps 12, and its first child (bound
        28) started from the parent's first written word and waited on the
@@ -182,8 +182,8 @@ target.
      - ``top_loop_review_*`` (this parent and child with the step monitor
        compared with the counter), step check of ``top_payment_*``. The
        parent and its child meet their bounds. The step before them, 12
-       parent states with 117 predicated targets, takes 83 cycles (large)
-       and 103 (small) against 28 (known issue)
+       parent states with 117 predicated targets, takes 80 cycles (large)
+       and 104 (small) against 28 (known issue)
    * - R18
      - Dedup banked like the lanes leaves the small build one bank. Three
        parents with five marked targets each need about 15 dedup cycles, a

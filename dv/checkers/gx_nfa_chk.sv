@@ -7,7 +7,8 @@ module gx_nfa_chk #(
     parameter DBANKS = 8,
     parameter NSTEP = 2,
     parameter STEP_W = 1,
-    parameter USED_W = 14
+    parameter USED_W = 14,
+    parameter AQ_IW = (SPW >= 8) ? 6 : 5
 ) (
     input wire clk,
     input wire rst_n,
@@ -75,7 +76,6 @@ module gx_nfa_chk #(
   localparam [2:0] TE_DOC_END = 3'd4;
   localparam BQ_DEPTH = 8;
   localparam OC_DEPTH = 8;
-  localparam AQ_IW = (SPW >= 8) ? 6 : 5;
   localparam AQ_DEPTH = 1 << AQ_IW;
   localparam IQ_DEPTH = 8;
   localparam OF_DEPTH = 8;
@@ -173,6 +173,10 @@ module gx_nfa_chk #(
   ));
   op_one_marked_per_bank :
   assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_op_valid |-> one_per_bank);
+  op_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gx_nfa_op_valid |-> gx_nfa_op_mask != {SPW{1'b0}} || gx_nfa_op_begin || gx_nfa_op_commit ||
+      gx_nfa_op_pop || gx_nfa_op_reset);
   op_pop_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
     gx_nfa_op_valid && (gx_nfa_op_pop || gx_nfa_op_reset) |->

@@ -101,8 +101,13 @@ module gx_res_props_sva (
   wire  [12:0] header_field = m_axis_tdata[30:18];
   wire  [12:0] ids_after = ids_sent + ((high_id == ID_PAD) ? 13'd1 : 13'd2);
   doc_t        head_doc;
-  wire  [ 3:0] open_docs = 4'(docs.size());
-  assign head_doc = (docs.size() != 0) ? docs[0] : '0;
+  logic [ 3:0] open_docs;
+
+  // Read the document queue in a process, as a queue is not allowed in a net
+  always_comb begin
+    open_docs = 4'(docs.size());
+    head_doc  = (docs.size() != 0) ? docs[0] : '0;
+  end
 
   // Push each document at its end and pop it at its header, in one process
   always_ff @(posedge clk or negedge rst_n) begin
@@ -262,7 +267,7 @@ module gx_res_props_sva (
   else $error("gx_res_props: packet with no document");
 
   packet_documents_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) docs.size() <= 12)
+  assert property (@(posedge clk) disable iff (!rst_n) open_docs <= 12)
   else $error("gx_res_props: more than 12 documents owed a packet");
 
   idle_all_answered :

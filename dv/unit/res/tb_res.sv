@@ -113,6 +113,21 @@ module tb_res;
     end
   end
 
+  // End a run whose packet grows past the longest legal one, a header and two IDs a word
+  localparam int PACKET_WORDS_MAX = 1 + GX_QUERIES / 2;
+  int packet_words = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      packet_words <= 0;
+    end else if (tvalid && tready) begin
+      if (packet_words >= PACKET_WORDS_MAX) begin
+        $fatal(1, "packet longer than %0d words, %0d passed, %0d failed", PACKET_WORDS_MAX, passed,
+               failed);
+      end
+      packet_words <= tlast ? 0 : packet_words + 1;
+    end
+  end
+
   function automatic void check(bit ok, string what);
     if (ok) passed++;
     else begin
