@@ -362,7 +362,7 @@ module gx_stk #(
   reg [DEPTH_W-1:0] gx_stk_cmdepth_q;
 
   // Clamp a depth to the table, so no read falls past it
-  function [DEPTH_W-1:0] gx_stk_row;
+  function automatic [DEPTH_W-1:0] gx_stk_row;
     input [DEPTH_W-1:0] depth;
     begin
       gx_stk_row = (depth > DEPTH) ? DEPTH[DEPTH_W-1:0] : depth;
