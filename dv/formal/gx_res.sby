@@ -11,7 +11,8 @@ cover
 order: mode prove
 docs: mode prove
 docs: depth 6
-apart: mode prove
+apart: mode bmc
+apart: depth 25
 status: mode bmc
 status: depth 21
 ids: mode bmc
@@ -24,7 +25,7 @@ cover: depth 30
 [engines]
 order: abc pdr
 docs: smtbmc yices
-apart: abc pdr
+apart: abc bmc3
 status: abc bmc3
 ids: abc bmc3
 empty: abc bmc3
