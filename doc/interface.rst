@@ -457,6 +457,12 @@ writes to an unused or read-only address are ignored. Both answer OKAY.
      - RW, drained only
      - Longest accepted document in bytes, 1 to 16,777,216. Reset value
        16,777,216. A write outside that range gets SLVERR
+   * - 0x054
+     - ``SPREAD_FIRST``
+     - RW, drained only
+     - States from this number up are spread states (bits 14:0, or 11:0 in
+       the small build). Reset value ``CAP_STATES``, so that no state is
+       spread
    * - 0x080
      - ``TBL_SEL``
      - RW
@@ -541,8 +547,8 @@ boundary. A document already partly accepted is taken to its ``tlast``, and
 then ``tready`` stays low. Once the last result has left, ``DRAINED`` is set.
 Clearing ``DRAIN`` with ``ENABLE`` set starts accepting again.
 
-Table accesses (``TBL_CMD``) and writes to ``START_STATE``, ``ACCEPT_COUNT``
-and ``DOC_LIMIT`` are performed only while ``DRAINED`` is set. Otherwise they
+Table accesses (``TBL_CMD``) and writes to ``START_STATE``, ``ACCEPT_COUNT``,
+``DOC_LIMIT`` and ``SPREAD_FIRST`` are performed only while ``DRAINED`` is set. Otherwise they
 get SLVERR, change nothing and count in ``CNT_REJECTED``. A table access with
 a select above 11, select 7 or 9, or an address at or past the table's size
 also gets SLVERR and counts. ``TBL_SEL``, ``TBL_ADDR`` and ``TBL_DATA`` can be written at any
@@ -556,8 +562,9 @@ entry's width are dropped.
 The block handles one AXI4-Lite request at a time. When a read and a write are
 both waiting, the write is served first. Table contents are not changed by
 reset, and after power-up they hold unknown values until you load them.
-Reset sets ``START_STATE`` and ``ACCEPT_COUNT`` to 0 and ``DOC_LIMIT`` to
-16,777,216, so you must write the image registers again after every reset.
+Reset sets ``START_STATE`` and ``ACCEPT_COUNT`` to 0, ``DOC_LIMIT`` to
+16,777,216 and ``SPREAD_FIRST`` to ``CAP_STATES``, so you must write the image
+registers again after every reset.
 
 Reset
 ~~~~~
@@ -730,7 +737,17 @@ modulo ``N`` within the same bank, for as long as the bucket just read has
 its overflow bit set, and it reads at most 64 buckets. Every valid entry read whose state and symbol equal
 the probe's contributes when its predicate key is none or a predicate that the
 element satisfies. The same (state, symbol, predicate key) must not appear
-twice.
+twice in the whole table.
+
+A state whose number is at or above ``SPREAD_FIRST`` is a spread state. Its
+header stays in bank ``s mod B``, but its transitions may sit in any bank, at
+the same home bucket ``h`` and with the same chain rule in each bank. A probe
+for a spread state reads bucket ``h`` and its chain in every bank, so the
+keys of one state with many predicated children can be placed across the
+banks and are found in parallel. Only the states that need it should be
+spread, because each probe of a spread state costs one read in every bank.
+A state below ``ACCEPT_COUNT`` should not be a spread state, and the compiler
+numbers spread states last.
 
 On every start tag, each state ``t`` of the parent's active set contributes
 to the element's next set:

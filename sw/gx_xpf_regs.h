@@ -39,6 +39,7 @@
 #define GX_XPF_START_STATE           0x048u
 #define GX_XPF_ACCEPT_COUNT          0x04Cu
 #define GX_XPF_DOC_LIMIT             0x050u
+#define GX_XPF_SPREAD_FIRST          0x054u
 
 #define GX_XPF_CTRL_ENABLE_SHIFT     0
 #define GX_XPF_CTRL_ENABLE_MASK      0x00000001u

@@ -66,6 +66,15 @@ class gx_scoreboard;
     printed++;
   endfunction
 
+  // A missed customer target, one line of its kind: throughput, latency, progress or gap
+  int misses[string];
+
+  function void note_miss(string kind, string text);
+    if (!misses.exists(kind)) misses[kind] = 0;
+    misses[kind]++;
+    note_failure($sformatf("MISS %s: %s", kind, text));
+  endfunction
+
   function string queries_text(gx_result a, gx_result b);
     bit ids[int];
     string s = "";
