@@ -8,6 +8,12 @@ SIM_TEMPLATE      := poppy sim {files} --top {top} --seed {seed} {args}
 SIM_RANDOM_STATE  := --two-state=random:{seed} --two-state-module {dut}
 SIM_NETLIST_OPTS  := -nospecify
 
+# Error lines of a simulation (errors, failed assertions, fatals, run-time errors) and the exit
+# code that an error gives, for the regression runner's known-failure rule
+SIM_ERROR_LINE    := ^(ERROR|FATAL):|^[^ :]+:[0-9]+: error:
+SIM_ERROR_EXIT    := 1
+export SIM_ERROR_LINE SIM_ERROR_EXIT
+
 # Elaboration check: latches, loops, undriven and multiply driven nets
 ELAB_CMD          := gatesyn lint --rules chip --no-latches
 ELAB_OURS_OPT     := --ours
