@@ -400,7 +400,10 @@ class gx_env;
     if (scoreboard.outstanding() > 0)
       scoreboard.note_failure($sformatf("%0d documents without a result", scoreboard.outstanding()
                               ));
+    // Exit non-zero on a miss too, with a message of its own that the runner tells apart
     if (scoreboard.failed > 0) $error("%0d checks failed", scoreboard.failed);
+    else if (scoreboard.miss_total > 0)
+      $error("customer targets missed, no check failed (%0d misses)", scoreboard.miss_total);
     scoreboard.summary();
   endfunction
 endclass

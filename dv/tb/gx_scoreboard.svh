@@ -66,13 +66,25 @@ class gx_scoreboard;
     printed++;
   endfunction
 
-  // A missed customer target, one line of its kind: throughput, latency, progress or gap
+  // Missed customer targets by kind, counted apart from the failures
   int misses[string];
+  int miss_total;
+  int miss_printed;
 
+  // Record a missed customer target on a line of its kind: throughput, latency, progress or gap
   function void note_miss(string kind, string text);
+    case (kind)
+      "throughput", "latency", "progress", "gap": ;
+      default: begin
+        note_failure($sformatf("missed target of unknown kind %s: %s", kind, text));
+        return;
+      end
+    endcase
     if (!misses.exists(kind)) misses[kind] = 0;
     misses[kind]++;
-    note_failure($sformatf("MISS %s: %s", kind, text));
+    miss_total++;
+    if (miss_printed < print_limit) $display("MISS %s: %s", kind, text);
+    miss_printed++;
   endfunction
 
   function string queries_text(gx_result a, gx_result b);
@@ -140,9 +152,9 @@ class gx_scoreboard;
       if (item.latency_limit >= 0) begin
         latency_checked++;
         if (latency > item.latency_limit)
-          note_failure($sformatf(
-                       "document %0d %s: header %0d cycles after its last input beat, limit %0d",
-                       item.index, item.label, latency, item.latency_limit));
+          note_miss("latency", $sformatf(
+                    "document %0d %s: header %0d cycles after its last input beat, limit %0d",
+                    item.index, item.label, latency, item.latency_limit));
         else
           $display("latency: document %0d %s, header %0d cycles after its last input beat (limit %0d)",
                    item.index, item.label, latency, item.latency_limit);
@@ -186,7 +198,12 @@ class gx_scoreboard;
       );
   endfunction
 
+  // Print the misses by kind, then the failures alone on the closing line
   function void summary();
+    string text = "";
+    foreach (misses[kind]) text = {text, $sformatf(" %s %0d", kind, misses[kind])};
+    $display("misses:%s", text == "" ? " none" : text);
+    if (failed == 0 && miss_total > 0) $display("misses only");
     $display("%0d passed, %0d failed", passed, failed);
   endfunction
 endclass

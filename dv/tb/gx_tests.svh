@@ -405,19 +405,21 @@ class gx_tests;
     end
     env.scoreboard.print_latency(48);
     if (rate < target_rate)
-      env.scoreboard.note_failure($sformatf(
-                                  "throughput %.3f bytes per cycle below %.1f", rate, target_rate));
+      env.scoreboard.note_miss("throughput", $sformatf(
+                               "%.3f bytes per cycle below %.1f", rate, target_rate));
     if (env.scoreboard.worst_latency > 48)
-      env.scoreboard.note_failure(
-          $sformatf("worst latency %0d cycles over 48", env.scoreboard.worst_latency));
+      env.scoreboard.note_miss("latency", $sformatf(
+                               "worst header %0d cycles after its last input beat, over 48",
+                               env.scoreboard.worst_latency));
     if (env.progress.connected !== 1'b1) begin
       $display("progress: the design's step monitor is not connected, step figures not measured");
     end else begin
       $display("progress: %0d steps, %0d over their active-state count plus 16, worst slack %0d",
                env.steps_seen, env.steps_late, env.worst_step_slack);
       if (env.steps_late > 0)
-        env.scoreboard.note_failure($sformatf("%0d steps missed the progress bound", env.steps_late
-                                    ));
+        env.scoreboard.note_miss("progress", $sformatf(
+                                 "%0d of %0d steps over their active-state count plus 16, worst by %0d cycles",
+                                 env.steps_late, env.steps_seen, -env.worst_step_slack));
     end
   endtask
 

@@ -178,8 +178,9 @@ class gx_loop_tests;
       $display("progress: %0d of the late steps ran on the corrupted image, whose probes walk up to the chain limit, and are not counted",
                late_in_fault);
     if (env.steps_late - late_in_fault > 0)
-      fail($sformatf("%s: %0d steps missed the progress bound", name,
-                     env.steps_late - late_in_fault));
+      env.scoreboard.note_miss("progress", $sformatf(
+                               "%s: %0d of %0d steps over their active-state count plus 16",
+                               name, env.steps_late - late_in_fault, env.steps_seen));
   endfunction
 
   // Query sets and documents with large steps
@@ -876,7 +877,9 @@ class gx_loop_tests;
         "ingress: %0d bytes in %0d cycles with %0d pause cycles, one beat every %0d cycles: %.3f bytes a cycle of lexer work outside the pauses",
         env.driver.bytes_sent, cycles, env.driver.pause_total, period, rate);
     if (env.small_build && rate < 0.9)
-      fail($sformatf("paced source: %.3f bytes a cycle outside the pauses, below 0.9", rate));
+      env.scoreboard.note_miss("throughput", $sformatf(
+                               "paced source: %.3f bytes a cycle outside the pauses, below 0.9",
+                               rate));
 
     // Leave 2 to 4 idle cycles after every beat, one beat every four cycles on average
     if (env.small_build) begin
@@ -891,7 +894,9 @@ class gx_loop_tests;
           env.driver.bytes_sent, cycles,
           real'(env.driver.bytes_sent) / real'(env.driver.bytes_sent / 4 + env.driver.pause_total),
           rate);
-      if (rate < 0.9) fail($sformatf("jittered source: %.3f bytes a cycle, below 0.9", rate));
+      if (rate < 0.9)
+        env.scoreboard.note_miss("throughput", $sformatf(
+                                 "jittered source: %.3f bytes a cycle, below 0.9", rate));
     end else begin
       $display("ingress: the large build's figure is reported only, the 0.9 target is the small build's");
     end
@@ -925,6 +930,7 @@ class gx_loop_tests;
     $display("ingress: gap from tlast to the next first beat %0d to %0d cycles, %.2f on average over %0d documents, %0d allowed",
              best, worst, real'(total) / real'(items.size() - 1), items.size(), allowed);
     if (worst > allowed)
-      fail($sformatf("gap of %0d cycles between documents, %0d allowed", worst, allowed));
+      env.scoreboard.note_miss("gap", $sformatf(
+                               "gap of %0d cycles between documents, %0d allowed", worst, allowed));
   endtask
 endclass
