@@ -21,7 +21,9 @@ GOAL_PERCENT = 90.0
 ERROR_LIMIT = 1000000
 COVER_FILE = "dv/tb/gx_coverage.svh"
 TOP_BENCH = "tb"
-SIM_ERROR = re.compile(r"%Error\b")
+# Verilator's error lines, and its exit code when the error limit lets $error run on to $finish
+SIM_ERROR = r"%Error\b"
+SIM_ERROR_EXIT = 0
 POINT = re.compile(r"C '(.*)' (\d+)\s*$")
 START = time.time()
 LOCK = threading.Lock()
@@ -89,28 +91,23 @@ def run_test(test, binary, args, known):
         code = None
     with open(log_path, errors="replace") as handle:
         output = handle.read()
-    found = regress.SUMMARY.findall(output)
-    errors = len(SIM_ERROR.findall(output))
-    if code is None:
-        why = f"wall-clock limit of {args.timeout} s reached"
-    elif code != 0:
-        why = f"exit code {code}"
-    elif not found:
-        why = "no summary line"
-    elif int(found[-1][1]) > 0:
-        why = f"{found[-1][0]} passed, {found[-1][1]} failed"
-    elif int(found[-1][0]) == 0:
-        why = "no check ran"
-    elif errors:
-        why = f"{errors} error messages from the simulation"
-    elif not os.path.exists(data):
-        why = "no coverage data written"
-    else:
-        why = ""
-    verdict = "PASS" if not why else ("KNOWN" if test["name"] in known else "FAIL")
-    say(f"{verdict:5} {test['name']:28} {time.time() - began:6.0f} s  "
-        f"{why or found[-1][0] + ' passed'}")
+    verdict, why = judge(test, output, code, known, args.timeout)
+    if verdict != "FAIL" and not os.path.exists(data):
+        verdict, why = "FAIL", "no coverage data written"
+    say(f"{verdict:5} {test['name']:28} {time.time() - began:6.0f} s  {why}")
     return test, verdict, why, data if os.path.exists(data) else None, log_path
+
+
+def judge(test, output, code, known, timeout):
+    """PASS, KNOWN or FAIL by the regression runner's known-failure rule, on Verilator's log."""
+    scan = regress.LogScan(SIM_ERROR)
+    scan.feed(output)
+    listed = known[test["name"]]["kinds"] if test["name"] in known else None
+    verdict, why = regress.classify(scan, code, listed, SIM_ERROR_EXIT,
+                                    need_totals=test["top"] == TOP_BENCH)
+    if code is None:
+        why = f"wall-clock limit of {timeout} s reached"
+    return verdict, why
 
 
 def build_and_run(tests, args, known):
@@ -308,7 +305,7 @@ def main():
         # Take every test of the list except those left out with a reason
         tests = regress.load_tests(os.path.join(ROOT, "dv", "tests.list"))
         known = regress.load_known(os.path.join(ROOT, "dv", "known_failures.list"))
-        left_out = regress.load_known(os.path.join(ROOT, "dv", "coverage", "tests.list"))
+        left_out = regress.load_reasons(os.path.join(ROOT, "dv", "coverage", "tests.list"))
         for name, reason in sorted(left_out.items()):
             if name not in {t["name"] for t in tests} or not reason:
                 raise Failure(f"dv/coverage/tests.list: {name} is not a listed test or has no reason")
@@ -327,8 +324,8 @@ def main():
             if verdict == "FAIL":
                 failures.append(f"{test['name']} failed ({why}), log {os.path.relpath(log_path, ROOT)}")
             elif verdict == "KNOWN":
-                say(f"known issue {test['name']} ({why}, "
-                    f"{'its coverage counted' if data else 'no coverage file'}): {known[test['name']]}")
+                say(f"known issue {test['name']} ({why}), its coverage counted: "
+                    f"{known[test['name']]['reason']}")
         ran = {r[0]["name"] for r in results}
         failures += [f"{t['name']} did not run" for t in tests if t["name"] not in ran]
 
