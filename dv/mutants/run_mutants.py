@@ -82,10 +82,10 @@ def build_error(copy, test):
     return errors[0].strip() if errors else f"exit code {result.returncode}"
 
 
-def run_test(copy, test, limit):
+def run_test(copy, test, limit, listed=None):
     os.makedirs(os.path.join(copy, "build"), exist_ok=True)
     _, verdict, why, elapsed, log = regress.run_one(
-        test, os.environ["SIM_TEMPLATE"], copy, os.path.join(copy, "build"), limit)
+        test, os.environ["SIM_TEMPLATE"], copy, os.path.join(copy, "build"), limit, listed)
     return verdict, why, elapsed, os.path.relpath(log, ROOT)
 
 
@@ -135,15 +135,17 @@ def prove(copy, row, nets, limit, jobs):
 
 # One row
 
-def run_row(row, test, limit, build_dir, nets, proof_limit, jobs):
+def run_row(row, test, limit, build_dir, nets, proof_limit, jobs, listed=None):
     copy = os.path.join(build_dir, row["id"])
     make_copy(copy)
     apply_fault(copy, row)
     error = build_error(copy, test)
     if error:
         return "does not build", 0.0, error
-    verdict, why, elapsed, log = run_test(copy, test, limit)
-    if verdict != "PASS":
+
+    # A known failure that excuses the fault leaves it a survivor
+    verdict, why, elapsed, log = run_test(copy, test, limit, listed)
+    if verdict == "FAIL":
         outcome = "timed out" if why.startswith("wall-clock") else "killed"
         return outcome, elapsed, f"{why}, log {log}"
     if nets is None:
@@ -167,6 +169,9 @@ def main():
     parser.add_argument("--units", default=os.path.join(HERE, "units.list"))
     parser.add_argument("--waivers", default=os.path.join(HERE, "waivers.tsv"))
     parser.add_argument("--equivalent", default=os.path.join(HERE, "equivalent.tsv"))
+    parser.add_argument("--rule-table", default=os.path.join(HERE, "rule_faults.tsv"),
+                        help="faults run with the known-failure list in force")
+    parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.list"))
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1200, help="seconds per test run, at most")
@@ -198,6 +203,12 @@ def main():
         sys.exit(f"mutants: {len(set(waivers) - retired)} waivers of live rows, "
                  f"at most {MAX_WAIVERS} are allowed")
     tests = {t["name"]: t for t in regress.load_tests(os.path.join(ROOT, "dv", "tests.list"))}
+    known = regress.load_known(args.known)
+    rule_header, rule_rows = table.read_table(args.rule_table)
+    if not rule_rows:
+        sys.exit(f"mutants: {os.path.relpath(args.rule_table)} is missing or has no rows")
+    if ids & {r["id"] for r in rule_rows}:
+        sys.exit(f"mutants: {os.path.relpath(args.rule_table)} reuses ids of the drawn table")
     build_dir = os.path.abspath(args.build_dir)
     os.makedirs(build_dir, exist_ok=True)
 
@@ -213,23 +224,39 @@ def main():
     results = {r["id"]: ("cannot run", 0.0, f"test {r['test']} is not in dv/tests.list")
                for r in active if r["test"] not in tests}
 
+    # Rule faults run against a listed test, so that only the known-failure rule can save them
+    rules = [r for r in rule_rows if re.search(args.only, r["id"])]
+    rule_ids = {r["id"] for r in rules}
+    for row in rules:
+        if row["test"] not in tests or row["test"] not in known:
+            results[row["id"]] = ("cannot run", 0.0, f"test {row['test']} is not in dv/tests.list "
+                                  f"and dv/known_failures.list both")
+    say(f"mutants: {len(rules)} rule faults against listed tests")
+
     # Check and run every named test once without a fault
-    def baseline(name):
-        copy = os.path.join(build_dir, "base_" + name)
+    def baseline(name, listed):
+        copy = os.path.join(build_dir, ("rule_base_" if listed is not None else "base_") + name)
         make_copy(copy)
         error = build_error(copy, tests[name])
         if error:
-            return name, f"does not compile without a fault: {error}", 0.0
-        verdict, why, elapsed, log = run_test(copy, tests[name], args.timeout)
-        return name, "" if verdict == "PASS" else f"fails without a fault ({why}), log {log}", elapsed
+            return name, listed, f"does not compile without a fault: {error}", 0.0, ""
+        verdict, why, elapsed, log = run_test(copy, tests[name], args.timeout, listed)
+        if verdict == "FAIL":
+            return name, listed, f"fails without a fault ({why}), log {log}", elapsed, ""
+        return name, listed, "", elapsed, "passed" if verdict == "PASS" else f"known failure, {why}"
 
-    base = {}
+    base, rule_base = {}, {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         names = sorted({r["test"] for r in active if r["id"] not in results})
-        for future in as_completed([pool.submit(baseline, n) for n in names]):
-            name, problem, elapsed = future.result()
-            base[name] = (problem, min(args.timeout, max(FLOOR_SECONDS, int(SCALE * elapsed))))
-            say(f"baseline       {name:24} {elapsed:7.1f} s  {problem or 'passed'}")
+        rule_names = sorted({r["test"] for r in rules if r["id"] not in results})
+        futures = [pool.submit(baseline, n, None) for n in names]
+        futures += [pool.submit(baseline, n, known[n]["kinds"]) for n in rule_names]
+        for future in as_completed(futures):
+            name, listed, problem, elapsed, outcome = future.result()
+            limit = min(args.timeout, max(FLOOR_SECONDS, int(SCALE * elapsed)))
+            (rule_base if listed is not None else base)[name] = (problem, limit)
+            say(f"baseline       {name:24} {elapsed:7.1f} s  {problem or outcome}"
+                f"{', with its known-failure line' if listed is not None else ''}")
 
     # Run the mutants
     def job(row):
@@ -247,10 +274,25 @@ def main():
             result = ("waived", result[1], waivers[row["id"]])
         return row, result
 
+    def rule_job(row):
+        if table.current_text(ROOT, row) != row["old"]:
+            return row, ("line gone", 0.0, f"{row['file']}:{row['line']} no longer holds the old "
+                         f"text, so the rule fault must be written again")
+        problem, limit = rule_base[row["test"]]
+        if problem:
+            return row, ("cannot run", 0.0, f"test {row['test']} {problem}")
+        try:
+            result = run_row(row, tests[row["test"]], limit, build_dir, None, args.proof_timeout,
+                             args.jobs, known[row["test"]]["kinds"])
+        except (OSError, subprocess.SubprocessError) as error:
+            result = ("cannot run", 0.0, f"runner error: {error}")
+        return row, result
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # Start the rows with a proof first, because the proof is the longest part
         order = sorted(active, key=lambda r: r["id"] not in proofs)
         futures = [pool.submit(job, r) for r in order if r["id"] not in results]
+        futures += [pool.submit(rule_job, r) for r in rules if r["id"] not in results]
         for future in as_completed(futures):
             row, result = future.result()
             results[row["id"]] = result
@@ -262,7 +304,11 @@ def main():
         if outcome in table.RETIRED or (args.record and row["id"] in results):
             row["result"] = outcome
     table.write_table(args.table, header, rows)
-    done = [r for r in rows if r["id"] in results]
+    if args.record:
+        for row in rules:
+            row["result"] = results[row["id"]][0]
+        table.write_table(args.rule_table, rule_header, rule_rows)
+    done = [r for r in rows if r["id"] in results] + rules
     with open(os.path.join(build_dir, "results.tsv"), "w") as handle:
         handle.write("id\tunit\tclass\toperator\ttest\tresult\tseconds\tdetail\n")
         for row in done:
@@ -279,7 +325,7 @@ def main():
         counts[outcome] = counts.get(outcome, 0) + 1
     say("mutants: " + ", ".join(f"{n} {o}" for o, n in sorted(counts.items())))
     failures = [f"{r['id']} {results[r['id']][0]}: {results[r['id']][2]}" for r in done
-                if results[r["id"]][0] not in PASSED + NEITHER]
+                if results[r["id"]][0] not in PASSED + (() if r["id"] in rule_ids else NEITHER)]
     for mutant, reason in sorted(waivers.items()):
         if mutant in results and results[mutant][0] != "waived":
             say(f"mutants: waiver of {mutant} is not used, the mutant is {results[mutant][0]}")
@@ -290,7 +336,7 @@ def main():
                         f"replacements with make mutants-draw UNIT='{' '.join(owed)}'")
     for text in failures:
         say(f"mutants: {text}")
-    say(f"mutants: table {os.path.relpath(args.table)}, results "
+    say(f"mutants: tables {os.path.relpath(args.table)} and {os.path.relpath(args.rule_table)}, results "
         f"{os.path.relpath(os.path.join(build_dir, 'results.tsv'))}")
     print(f"{counts.get('killed', 0)} passed, {len(failures)} failed", flush=True)
     sys.exit(1 if failures else 0)
