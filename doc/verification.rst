@@ -105,10 +105,11 @@ everything. A top-level test is chosen by ``+GX_TEST=name`` and seeded by
 
 A test prints its progress as it runs and ends with the line
 ``N passed, N failed``. The runner takes that line as the verdict, and any
-error, failed assertion, time-out or missing line fails the test. Tests that
-fail for a known reason are listed in ``dv/known_failures.list``. The runner
-prints each test as it finishes and ends with its own ``N passed, N failed``
-line, in which a known issue counts as neither. It starts the tests named by
+error, failed assertion, time-out or missing line fails the test. A missed
+customer target is reported apart from the failures, and a test that misses
+one for a known reason is listed in ``dv/known_failures.list`` (see Known
+failures below). The runner prints each test as it finishes and ends with its
+own ``N passed, N failed`` line, in which a known issue counts as neither. It starts the tests named by
 ``TEST_FIRST`` (``top_doclimit_full`` by default) ahead of the others, because
 they run longest. A test gets 1,200 s of wall clock. A log keeps its first
 16 MiB and its last 64 KiB, with a line that says how many bytes were left
@@ -209,12 +210,14 @@ Latency and step checks
 The scoreboard measures every document from the handshake of its ``tlast``
 beat to the handshake of its result header. A case file can set a limit with
 a ``latency`` line, and the case then runs alone with no output backpressure
-in the ``latency_cases`` test, which the ``cases`` test leaves out. The
-``r16_*`` cases use 48 cycles in the large build.
+in the ``latency_cases`` test, which the ``cases`` test leaves out. A header
+later than the limit is a latency miss. The ``r16_*`` cases use 48 cycles in
+the large build.
 
 The ``loop_*`` tests compare the parent set size that the design's step
-monitor reports for every start tag with the compiler's counter, and fail when
-any step takes longer than its parent set size plus 16 cycles. The set sizes
+monitor reports for every start tag with the compiler's counter, and report a
+progress miss when any step takes longer than its parent set size plus 16
+cycles. The set sizes
 are compared only on documents whose result is OK, because the steps after a
 violation depend on where the design stops. Late steps on the deliberately
 corrupted image of ``loop_overlap`` are reported and not counted, because its
@@ -255,13 +258,13 @@ cycles in the small build and one a cycle in the large build, with a pause of
 cycle outside the pauses, which must be at least 0.9 in the small build. In
 the small build it then leaves 2 to 4 idle cycles after every beat, which
 offers one beat every four cycles on average, and the input bytes per cycle
-over the whole run must be at least 0.9. The large build's figure is reported
-only.
+over the whole run must be at least 0.9. A lower figure is a throughput miss.
+The large build's figure is reported only.
 
 ``ingress_gap`` sends 64 short documents that each end on a full beat, with a
 continuous source, and reports the cycles from each ``tlast`` handshake to the
 next document's first beat. More than one cycle (large) or four (small, one
-byte a cycle) fails.
+byte a cycle) is a gap miss.
 
 Measuring the targets
 ---------------------
@@ -316,13 +319,113 @@ adds the extra buckets of overflow chains. The progress line needs the
 design's step monitor on the progress interface, and the test says so when
 the monitor is not connected.
 
-The test fails when the throughput is below 2.5 bytes a cycle (large) or 0.9
-(small), when any header comes more than 48 cycles after its document's last
-beat, when a step misses its progress bound, when the shares differ from a
-quarter and a fifth, or when the corpus leaves its size or depth range. The
+The test reports a throughput miss when the throughput is below 2.5 bytes a
+cycle (large) or 0.9 (small), a latency miss when any header comes more than 48
+cycles after its document's last beat, and a progress miss when a step misses
+its progress bound. It fails when the shares differ from a quarter and a
+fifth, or when the corpus leaves its size or depth range. The
 output carries two query IDs a cycle, so a document with more IDs than twice
 its input cycles delays the next header whatever the design does. Read the
 latency figures beside the ``matches:`` lines for that reason.
+
+Known failures
+--------------
+
+A test checks the customer's targets beside its results, and a missed target
+is not a failed check. The scoreboard records it with ``note_miss`` as a miss
+of one of four kinds, prints it on a line of its own that begins with
+``MISS <kind>:`` and counts it apart from the failures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Target
+     - Tests that check it
+   * - ``throughput``
+     - 2.5 input bytes a cycle (large) or 0.9 (small) on the payment corpus,
+       and 0.9 for the small build's paced and jittered sources
+     - ``payment``, ``ingress_rate``
+   * - ``latency``
+     - A result header within 48 cycles of its document's last input beat
+     - ``payment``, ``latency_cases``
+   * - ``progress``
+     - Every step within its parent set size plus 16 cycles
+     - ``payment`` and every ``loop_*`` and ``ingress_*`` test
+   * - ``gap``
+     - At most 1 cycle (large) or 4 (small) from a ``tlast`` handshake to the
+       next document's first beat
+     - ``ingress_gap``
+
+Everything else stays a failure, for example a result that differs from the
+model, a model check, a protocol check, an assertion of a bound checker, the
+cycle watchdog or a construction that does not give what the test needs. A
+test closes with the misses by kind, then ``misses only`` when it missed a
+target and failed no check, then the summary, which counts failures only::
+
+   MISS throughput: 2.493 bytes per cycle below 2.5
+   MISS latency: worst header 117 cycles after its last input beat, over 48
+   MISS progress: 25 of 12918 steps over their active-state count plus 16, worst by 26 cycles
+   misses: latency 1 progress 1 throughput 1
+   misses only
+   96 passed, 0 failed
+
+A test with misses and no failure raises one ``$error`` of its own, with the
+text ``customer targets missed, no check failed``, so that a test run alone
+still exits non-zero. A test with no miss prints ``misses: none``.
+
+Each line of ``dv/known_failures.list`` names a test, the kinds of target it
+may miss, separated by commas, and the reason, for example::
+
+   top_payment_large   throughput,latency,progress   The large build runs the corpus at ...
+
+The runner refuses a list with an unknown kind, a line without a reason or a
+test that ``dv/tests.list`` does not hold. It gives every test one of three
+verdicts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - When
+   * - PASS
+     - The simulator exits with 0, the summary counts at least one check and
+       no failure, the test reports no miss, and the log holds no error line.
+   * - KNOWN
+     - The test is listed, the summary counts no failure, every miss is of a
+       kind listed for it, the log holds ``misses only``, and its only error
+       line is the testbench's own for the misses, with the simulator's exit
+       code for an error.
+   * - FAIL
+     - Anything else: a failed check, a miss of a kind not listed or of a test
+       not listed, any other error line (a failed assertion of a bound
+       checker fails the test even when the summary counts no failure), the
+       watchdog, a crash, a time-out, no summary line, or a ``MISS`` or
+       ``misses`` line that the runner cannot read.
+
+The runner reads every line of the output for this, the part left out of a
+long log included. It tells the simulator's error lines by the pattern and
+exit code that ``tools/README.rst`` describes. A listed test that passes is
+reported as such, so that its line can be removed. The unit tests print no
+``misses`` line and are judged as before. The NFA unit test checks the
+progress bound of each step as a failed check, not as a miss, so a late step
+there fails ``nfa_unit_large`` or ``nfa_unit_small`` outright. Both pass
+(``make test TEST_ONLY=nfa_unit``). ``make coverage`` judges its runs by the same rule, with Verilator's
+error lines, and the planted faults of ``mutants.tsv`` run with no
+known-failure list at all.
+
+The rule is shown by a fault of its own. ``dv/mutants/rule_faults.tsv`` holds
+one deliberate test bug, ``r01``, in the table format of the planted faults.
+It changes the result unit's ID output (``rtl/gx_res_out.v``) so that query
+ID 0 is delivered as 1. ``make mutants`` applies it to a copy of the RTL, runs
+``top_payment_large`` with its line of the known-failure list in force, and
+counts the row as passed only when the test fails. In the run of
+``make mutants MUTANTS_ONLY=r01`` on this RTL, the test without the fault was
+a known failure with its three misses (throughput, latency and progress), and
+with the fault 20 of its 96 documents differed from the model beside the same
+three misses, so the test failed although it is listed and the row was
+killed. Before this rule, any failure of a listed test was reported as a
+known issue, so the same fault would have passed CI.
 
 Proofs, coverage and planted faults
 -----------------------------------
