@@ -12,6 +12,7 @@ localparam int GX_REG_STATUS = 'h044;
 localparam int GX_REG_START_STATE = 'h048;
 localparam int GX_REG_ACCEPT_COUNT = 'h04C;
 localparam int GX_REG_DOC_LIMIT = 'h050;
+// SPREAD_FIRST at 0x054 is GX_REG_SPREAD_FIRST in the compiler, which writes it with the image
 localparam int GX_REG_TBL_SEL = 'h080;
 localparam int GX_REG_TBL_ADDR = 'h084;
 localparam int GX_REG_TBL_CMD = 'h088;
@@ -136,10 +137,14 @@ class gx_axil_agent;
     vif.rready <= 1'b0;
   endtask
 
-  // Write one table entry; returns the worst response
+  // Write one table entry, or the register of a register entry; returns the worst response
   task write_entry(gx_tbl_entry_t e, output int resp);
     int r;
     resp = GX_RESP_OKAY;
+    if (e.sel == GX_SEL_REGISTER) begin
+      write(e.addr, e.data[31:0], resp);
+      return;
+    end
     for (int w = 0; w < 16; w++) begin
       bit [31:0] word = e.data[32*w+:32];
       if (!stage_known[w] || stage[w] != word) begin
@@ -169,6 +174,12 @@ class gx_axil_agent;
     int r;
     bit [31:0] word;
     resp = GX_RESP_OKAY;
+    data = '0;
+    if (sel == GX_SEL_REGISTER) begin
+      read(addr, word, resp);
+      data[31:0] = word;
+      return;
+    end
     write(GX_REG_TBL_ADDR, addr, r);
     staged_addr = addr;
     write(GX_REG_TBL_SEL, sel, r);
@@ -184,16 +195,19 @@ class gx_axil_agent;
     end
   endtask
 
-  // Load an image; returns the number of entries that did not get OKAY
+  // Load an image; returns the number of entries that did not get OKAY. Register entries
+  // are always written, because reset returns the image registers to their reset values.
   task load_image(gx_tbl_entry_t entries[$], output int rejected);
     rejected = 0;
     foreach (entries[i]) begin
       longint key = (longint'(entries[i].sel) << 32) | entries[i].addr;
       int resp;
-      if (skip_unchanged && written.exists(key) && written[key] == entries[i].data) continue;
+      bit is_register = entries[i].sel == GX_SEL_REGISTER;
+      if (!is_register && skip_unchanged && written.exists(key) && written[key] == entries[i].data)
+        continue;
       write_entry(entries[i], resp);
       if (resp != GX_RESP_OKAY) rejected++;
-      written[key] = entries[i].data;
+      if (!is_register) written[key] = entries[i].data;
     end
   endtask
 endclass

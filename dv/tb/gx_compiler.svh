@@ -16,6 +16,10 @@ localparam int GX_SEL_TRANS = 8;
 localparam int GX_SEL_ACCEPT_MAP = 10;
 localparam int GX_SEL_QUERY_LIST = 11;
 
+// An image entry with this select is a register write: address and value in data[31:0]
+localparam int GX_SEL_REGISTER = 16;
+localparam int GX_REG_SPREAD_FIRST = 'h054;
+
 // CRC-32C over a byte string
 function automatic bit [31:0] gx_crc32c(gx_bytes_t bytes);
   bit [31:0] c = 32'hFFFF_FFFF;
@@ -200,8 +204,14 @@ class gx_trie_node;
   int wild_b;
   int desc_target;
 
+  // Position in the trie walk, chosen bank, spread flag and children by name test
+  int index;
+  int bank;
+  bit spread;
+
   // Banks of the descendant states from the root down to this node
   int path_desc[];
+  gx_trie_node named_children[string][$];
 endclass
 
 class gx_compiler extends gx_active_counter;
@@ -232,6 +242,12 @@ class gx_compiler extends gx_active_counter;
   // or "one_lane", where every state sits in bank 0 and the numbers between stay unused
   string numbering = "spread";
 
+  // Place the keys of states with wide fan-out across the banks (GX_SPREAD_KEYS=0 turns it off)
+  bit spread_keys = 1;
+  int bucket_entries = 4;
+  int spread_first;
+  int spread_count;
+
   // Figures of the last compile
   int state_count;
   int transition_count;
@@ -240,7 +256,9 @@ class gx_compiler extends gx_active_counter;
   int bank_transitions[];
 
   function new(bit small_build);
+    int value;
     sizes = new(small_build);
+    if ($value$plusargs("GX_SPREAD_KEYS=%d", value)) spread_keys = value != 0;
   endfunction
 
   virtual function int start_state();
@@ -286,6 +304,8 @@ class gx_compiler extends gx_active_counter;
     query_set = queries;
     accept_count = 0;
     start_number = 0;
+    spread_first = sizes.states;
+    spread_count = 0;
     err = "";
 
     if (!check_queries(queries, err)) return 0;
@@ -298,7 +318,17 @@ class gx_compiler extends gx_active_counter;
     if (!place_transitions(err)) return 0;
     write_headers();
     if (!write_accept_lists(err)) return 0;
+    write_register(GX_REG_SPREAD_FIRST, spread_first);
     return 1;
+  endfunction
+
+  function void write_register(int address, int value);
+    gx_tbl_entry_t e;
+    e.sel  = GX_SEL_REGISTER;
+    e.addr = address;
+    e.data = '0;
+    e.data[31:0] = value;
+    entries.push_back(e);
   endfunction
 
   // Check IDs, names and values against the build
@@ -420,12 +450,47 @@ class gx_compiler extends gx_active_counter;
     return count;
   endfunction
 
+  // Largest number of transition keys that one state holds on one symbol
+  function int widest_key_group(gx_trie_node n);
+    int per_test[string];
+    int widest = 0;
+    gx_trie_node owners[$];
+    owners.push_back(n);
+    if (n.desc_child != null) owners.push_back(n.desc_child);
+    foreach (owners[o]) begin
+      foreach (owners[o].children[key]) begin
+        gx_trie_node c = owners[o].children[key];
+        if (c.test == "*" && !c.has_pred) continue;
+        if (!per_test.exists(c.test)) per_test[c.test] = 0;
+        per_test[c.test]++;
+        if (per_test[c.test] > widest) widest = per_test[c.test];
+      end
+    end
+    return widest;
+  endfunction
+
+  // A state is spread when one symbol's keys pass one bucket. Accepting states never are,
+  // because they must stay below ACCEPT_COUNT while spread states are numbered last.
+  function bit wants_spread(gx_trie_node n);
+    if (!spread_keys || n.query_ids.size() > 0) return 0;
+    return widest_key_group(n) > bucket_entries;
+  endfunction
+
   // Name tests of a node and of its nearest element step above, which states reached on the
   // same element often share
   function string pair_name(gx_trie_node n);
     gx_trie_node up = n.parent;
     while (up != null && up.is_desc) up = up.parent;
     return {n.test, "/", up != null ? up.test : ""};
+  endfunction
+
+  // Count of a name in one bank, made on first use
+  function int name_count(ref int counts[string][], input string name, input int bank);
+    if (!counts.exists(name)) begin
+      counts[name] = new[sizes.nfa_banks];
+      foreach (counts[name][b]) counts[name][b] = 0;
+    end
+    return counts[name][bank];
   endfunction
 
   // The state whose step reaches this node: the parent, or the owner of a descendant parent
@@ -435,27 +500,106 @@ class gx_compiler extends gx_active_counter;
     return n.parent;
   endfunction
 
-  // Number the states, accepting ones first. Each state takes the bank that holds the fewest
-  // states reached by the same step, descendant states of its path and states of the same
-  // name test, so that the states of one step spread over the lanes.
+  // Children of a node by name test
+  function void index_children(gx_trie_node n);
+    n.named_children.delete();
+    foreach (n.children[key]) n.named_children[n.children[key].test].push_back(n.children[key]);
+  endfunction
+
+  function void add_coactive(gx_trie_node n, ref bit seen[int], ref gx_trie_node next[$]);
+    if (seen.exists(n.index)) return;
+    seen[n.index] = 1;
+    next.push_back(n);
+  endfunction
+
+  // Children of owner that an element named like target, with target's predicate, enters
+  function void match_children(gx_trie_node owner, gx_trie_node target, ref bit seen[int],
+                               ref gx_trie_node next[$]);
+    string tests[2];
+    tests[0] = target.test;
+    tests[1] = "*";
+    for (int i = 0; i < 2; i++) begin
+      if (i == 0 && target.test == "*") continue;
+      if (!owner.named_children.exists(tests[i])) continue;
+      foreach (owner.named_children[tests[i]][k]) begin
+        gx_trie_node c = owner.named_children[tests[i]][k];
+        if (!c.has_pred || (target.has_pred && c.pred_attr == target.pred_attr &&
+                            c.pred_value == target.pred_value))
+          add_coactive(c, seen, next);
+      end
+    end
+  endfunction
+
+  // States active at the element that a node's own path names, from the set of its owner's
+  // element. A wildcard step stands for a name that no query holds, and a // step for a child.
+  function void coactive_step(gx_trie_node parent[$], gx_trie_node target,
+                              output gx_trie_node next[$]);
+    bit seen[int];
+    next.delete();
+    foreach (parent[i]) begin
+      gx_trie_node t = parent[i];
+      if (t.is_desc) add_coactive(t, seen, next);
+      match_children(t, target, seen, next);
+      if (t.desc_child != null) begin
+        add_coactive(t.desc_child, seen, next);
+        match_children(t.desc_child, target, seen, next);
+      end
+    end
+  endfunction
+
+  // Sets of states that are active together at the elements that the queries' own paths name.
+  // Each state's list holds the sets it belongs to.
+  function void coactive_sets(gx_trie_node order[$], output int set_size[$],
+                              output int sets_of[][$]);
+    gx_trie_node active_at[int][$];
+    gx_trie_node start[$];
+    set_size.delete();
+    sets_of = new[order.size()];
+    foreach (order[i]) index_children(order[i]);
+    start.push_back(root);
+    active_at[root.index] = start;
+    foreach (order[i]) begin
+      gx_trie_node n = order[i];
+      gx_trie_node owner = step_owner(n);
+      gx_trie_node next[$];
+      if (n.is_desc || owner == null || !active_at.exists(owner.index)) continue;
+      coactive_step(active_at[owner.index], n, next);
+      if (n.children.size() > 0 || n.desc_child != null) active_at[n.index] = next;
+      foreach (next[k]) sets_of[next[k].index].push_back(set_size.size());
+      set_size.push_back(next.size());
+    end
+  endfunction
+
+  // Number the states: accepting ones first, then the others, then the spread states. Each
+  // state takes the bank that holds the fewest of the states it is active with at the
+  // elements of the queries' own paths, of the states reached by the same step, of the
+  // descendant states of its path and of the states with the same name test. Documents nest
+  // elements between the steps of a // query, which the query paths do not show, so the last
+  // three terms stay beside the first.
   function bit number_states(output string err);
     gx_trie_node order[$];
     gx_trie_node pending[$];
     int accepting = 0;
     int banks = sizes.nfa_banks;
-    int free_count[2][];
-    int next_free[2][];
-    int pool_end[2];
-    int by_owner[int][];
-    int by_test[string][];
-    int by_pair[string][];
+    int pool_count[3];
+    int pool_cap[3];
+    int pool_used[3][];
+    int set_size[$];
+    int sets_of[][$];
+    int set_bank[];
     int load_states[];
     int load_trans[];
+    int by_owner[string][];
+    int by_test[string][];
+    int by_pair[string][];
+    int room;
+    int base;
     err = "";
 
     pending.push_back(root);
     while (pending.size() > 0) begin
       gx_trie_node n = pending.pop_front();
+      n.index = order.size();
       order.push_back(n);
       if (n.query_ids.size() > 0) accepting++;
       foreach (n.child_order[k]) pending.push_back(n.children[n.child_order[k]]);
@@ -466,85 +610,107 @@ class gx_compiler extends gx_active_counter;
       err = $sformatf("%0d states, the build holds %0d", order.size(), sizes.states);
       return 0;
     end
+    spread_count = 0;
+    foreach (order[i]) begin
+      order[i].spread = wants_spread(order[i]);
+      spread_count += order[i].spread;
+    end
     if (numbering != "spread") return number_fixed(order, accepting, err);
 
-    // Pool 1 holds the accepting states below the accept count, pool 0 the rest above it
-    accept_count = accepting;
-    pool_end[1] = accepting;
-    pool_end[0] = order.size();
-    for (int pool = 0; pool < 2; pool++) begin
-      int first = pool ? 0 : accepting;
-      free_count[pool] = new[banks];
-      next_free[pool] = new[banks];
-      for (int b = 0; b < banks; b++) begin
-        int n0 = first + ((b - first % banks + banks) % banks);
-        next_free[pool][b] = n0;
-        free_count[pool][b] = n0 < pool_end[pool] ? (pool_end[pool] - 1 - n0) / banks + 1 : 0;
-      end
+    // Pool 0 holds the accepting states, pool 1 the others and pool 2 the spread states. A
+    // bank may take a few more than its even share of a pool while the numbers last.
+    foreach (pool_count[p]) pool_count[p] = 0;
+    foreach (order[i]) pool_count[pool_of(order[i])]++;
+    room = sizes.states / banks;
+    foreach (pool_cap[p]) begin
+      pool_cap[p] = (pool_count[p] + banks - 1) / banks;
+      room -= pool_cap[p];
     end
+    foreach (pool_cap[p]) begin
+      int slack = pool_cap[p] / 4 + 2;
+      if (pool_count[p] == 0) continue;
+      if (slack > room) slack = room;
+      pool_cap[p] += slack;
+      room -= slack;
+    end
+    foreach (pool_used[p]) begin
+      pool_used[p] = new[banks];
+      foreach (pool_used[p][b]) pool_used[p][b] = 0;
+    end
+
+    coactive_sets(order, set_size, sets_of);
+    set_bank = new[set_size.size() * banks];
+    foreach (set_bank[i]) set_bank[i] = 0;
     load_states = new[banks];
     load_trans  = new[banks];
     foreach (load_states[b]) begin
       load_states[b] = 0;
       load_trans[b]  = 0;
     end
-    by_number.delete();
-    repeat (order.size()) by_number.push_back(null);
 
+    // Choose each state's bank; the pool index within the bank comes later
     foreach (order[i]) begin
       gx_trie_node n = order[i];
       gx_trie_node owner = step_owner(n);
-      int pool = n.query_ids.size() > 0;
+      string group = owner != null ? $sformatf("%0d", owner.index) : "none";
+      int pool = pool_of(n);
       int best = -1;
       longint best_score = 0;
-      int bank;
-      int group = owner != null ? owner.number : -1;
-
-      if (!by_owner.exists(group)) begin
-        by_owner[group] = new[banks];
-        for (int b = 0; b < banks; b++) by_owner[group][b] = 0;
-      end
-      if (!by_test.exists(n.test)) begin
-        by_test[n.test] = new[banks];
-        for (int b = 0; b < banks; b++) by_test[n.test][b] = 0;
-      end
-      if (!by_pair.exists(pair_name(n))) begin
-        by_pair[pair_name(n)] = new[banks];
-        for (int b = 0; b < banks; b++) by_pair[pair_name(n)][b] = 0;
-      end
       n.path_desc = new[banks];
       foreach (n.path_desc[b]) n.path_desc[b] = n.parent != null ? n.parent.path_desc[b] : 0;
-
-      // Score every bank that still has a free number in the pool
       for (int b = 0; b < banks; b++) begin
-        longint score;
-        if (free_count[pool][b] == 0) continue;
-        score = by_owner[group][b] + (n.is_desc ? n.path_desc[b] : 0) + by_pair[pair_name(n)][b] +
-            by_test[n.test][b];
+        longint score = 0;
+        if (pool_used[pool][b] >= pool_cap[pool]) continue;
+        foreach (sets_of[n.index][k]) score += set_bank[sets_of[n.index][k]*banks+b];
+        score += name_count(by_owner, group, b) + (n.is_desc ? n.path_desc[b] : 0) +
+            name_count(by_pair, pair_name(n), b) + name_count(by_test, n.test, b);
         score = score * 65536 + load_trans[b] + load_states[b];
         if (best < 0 || score < best_score) begin
           best = b;
           best_score = score;
         end
       end
-      bank = best;
-      n.number = next_free[pool][bank];
-      next_free[pool][bank] += banks;
-      free_count[pool][bank]--;
-      by_number[n.number] = n;
-      by_owner[group][bank]++;
-      by_test[n.test][bank]++;
-      by_pair[pair_name(n)][bank]++;
-      if (n.is_desc) n.path_desc[bank]++;
-      load_states[bank]++;
-      load_trans[bank] += own_transitions(n);
+      n.bank = best;
+      n.number = pool_used[pool][best];
+      pool_used[pool][best]++;
+      foreach (sets_of[n.index][k]) set_bank[sets_of[n.index][k]*banks+best]++;
+      by_owner[group][best]++;
+      by_test[n.test][best]++;
+      by_pair[pair_name(n)][best]++;
+      if (n.is_desc) n.path_desc[best]++;
+      load_states[best]++;
+      load_trans[best] += own_transitions(n);
     end
+
+    // Turn (pool, bank, index) into numbers, each pool starting on a whole row of banks
+    base = 0;
+    accept_count = 0;
+    spread_first = sizes.states;
+    by_number.delete();
+    for (int pool = 0; pool < 3; pool++) begin
+      int top = base;
+      if (pool == 2 && pool_count[2] > 0) spread_first = base;
+      foreach (order[i]) begin
+        if (pool_of(order[i]) != pool) continue;
+        order[i].number = base + order[i].number * banks + order[i].bank;
+        if (order[i].number + 1 > top) top = order[i].number + 1;
+      end
+      if (pool == 0) accept_count = top;
+      base = (top + banks - 1) / banks * banks;
+    end
+    repeat (base) by_number.push_back(null);
+    foreach (order[i]) by_number[order[i].number] = order[i];
     start_number = root.number;
 
     bank_states = new[banks];
     foreach (bank_states[b]) bank_states[b] = 0;
     foreach (order[i]) bank_states[sizes.bank_of(order[i].number)]++;
     return 1;
+  endfunction
+
+  function int pool_of(gx_trie_node n);
+    if (n.query_ids.size() > 0) return 0;
+    return n.spread ? 2 : 1;
   endfunction
 
   function void add_target(gx_trie_node from, int sym, int pkey, gx_trie_node to);
@@ -750,13 +916,36 @@ class gx_compiler extends gx_active_counter;
     return 1;
   endfunction
 
-  // Linear probing from the CRC bucket, wrapping inside the state's bank
+  // Bank of one key: the state's own bank, or for a spread state the bank that holds the
+  // fewest of the same symbol's keys, preferring one whose home bucket still has room
+  function int key_bank(int state, int sym, int h, ref int used[], ref int group_bank[longint]);
+    int best = sizes.bank_of(state);
+    longint best_score = 0;
+    if (state < spread_first) return best;
+    best = -1;
+    for (int b = 0; b < sizes.nfa_banks; b++) begin
+      longint group = (longint'(state) << 20) | (longint'(sym) << 4) | b;
+      longint score = group_bank.exists(group) ? group_bank[group] : 0;
+      score = score * 4 + (used[sizes.trans_address(b, h)] == bucket_entries ? 2 : 0) +
+          (b != sizes.bank_of(state) ? 1 : 0);
+      score = score * 65536 + bank_transitions[b];
+      if (best < 0 || score < best_score) begin
+        best = b;
+        best_score = score;
+      end
+    end
+    group_bank[(longint'(state) << 20) | (longint'(sym) << 4) | best]++;
+    return best;
+  endfunction
+
+  // Linear probing from the CRC bucket, wrapping inside the key's bank
   function bit place_transitions(output string err);
     int banks = sizes.nfa_banks;
     int n = sizes.trans_buckets;
     int used[];
     bit overflow[];
     bit [511:0] bucket_data[];
+    int group_bank[longint];
     err = "";
     longest_chain = 0;
     used = new[banks * n];
@@ -772,7 +961,6 @@ class gx_compiler extends gx_active_counter;
 
     foreach (by_number[s]) begin
       gx_trie_node node = by_number[s];
-      int bank = sizes.bank_of(s);
       if (node == null) continue;
       foreach (node.trans_keys[t]) begin
         longint key = node.trans_keys[t];
@@ -780,10 +968,11 @@ class gx_compiler extends gx_active_counter;
         int pkey = key & 16'hFFFF;
         bit [31:0] c = gx_crc32c(gx_trans_key_bytes(s, sym));
         int h = c & (n - 1);
+        int bank = key_bank(s, sym, h, used, group_bank);
         int hop = 0;
         int at;
         int lsb;
-        while (used[sizes.trans_address(bank, (h+hop)%n)] == 4) begin
+        while (used[sizes.trans_address(bank, (h+hop)%n)] == bucket_entries) begin
           hop++;
           if (hop >= sizes.chain_limit) begin
             err = $sformatf(
@@ -861,6 +1050,7 @@ class gx_compiler extends gx_active_counter;
     int stride = numbering == "one_lane" ? sizes.nfa_banks : 1;
     int next_accepting = 0;
     int next_other;
+    gx_trie_node others[$];
     err = "";
     accept_count = accepting > 0 ? (accepting - 1) * stride + 1 : 0;
     next_other = ((accept_count + stride - 1) / stride) * stride;
@@ -871,15 +1061,22 @@ class gx_compiler extends gx_active_counter;
     end
     by_number.delete();
     repeat (next_other + (order.size() - accepting) * stride) by_number.push_back(null);
+
+    // Spread states go after every other state
+    foreach (order[i]) if (order[i].query_ids.size() == 0 && !order[i].spread) others.push_back(order[i]);
+    foreach (order[i]) if (order[i].query_ids.size() == 0 && order[i].spread) others.push_back(order[i]);
+    spread_first = sizes.states;
     foreach (order[i]) begin
-      if (order[i].query_ids.size() > 0) begin
-        order[i].number = next_accepting;
-        next_accepting += stride;
-      end else begin
-        order[i].number = next_other;
-        next_other += stride;
-      end
+      if (order[i].query_ids.size() == 0) continue;
+      order[i].number = next_accepting;
+      next_accepting += stride;
       by_number[order[i].number] = order[i];
+    end
+    foreach (others[i]) begin
+      if (others[i].spread && spread_first == sizes.states) spread_first = next_other;
+      others[i].number = next_other;
+      next_other += stride;
+      by_number[others[i].number] = others[i];
     end
     start_number = root.number;
     bank_states = new[sizes.nfa_banks];
@@ -932,7 +1129,8 @@ class gx_compiler extends gx_active_counter;
 
   // States and transitions per bank, as text
   function string bank_summary();
-    string text = "states per bank";
+    string text = $sformatf("%0d spread states from %0d, states per bank", spread_count,
+                            spread_first);
     foreach (bank_states[b]) text = {text, $sformatf(" %0d", bank_states[b])};
     text = {text, ", transitions per bank"};
     foreach (bank_transitions[b]) text = {text, $sformatf(" %0d", bank_transitions[b])};

@@ -193,6 +193,7 @@ class gx_image_sim;
   gx_tag_reader reader;
   int start_state;
   int accept_count;
+  int spread_first;
   string errors[$];
 
   // Image contents by select and address
@@ -208,6 +209,10 @@ class gx_image_sim;
   int largest_entries;
   int probes;
   int probe_buckets;
+
+  // Buckets of the longest walk of each probe, which the banks of a spread state read in
+  // parallel
+  int probe_depth;
 
   // Lane load of the parent sets stepped since the last clear: the largest step and its share
   // per lane, and the sums of the busiest lane and of an even split over the lanes
@@ -274,11 +279,6 @@ class gx_image_sim;
     return state % banks;
   endfunction
 
-  // Select 8 address of hop k of a probe of a state whose home bucket is h
-  function int chain_address(int state, int h, int hop);
-    return bank(state) * bank_buckets + (h + hop) % bank_buckets;
-  endfunction
-
   function longint slot(int sel, int addr);
     return (longint'(sel) << 32) | longint'(addr);
   endfunction
@@ -294,8 +294,14 @@ class gx_image_sim;
     errors.delete();
     start_state  = start;
     accept_count = accepting;
+    spread_first = sizes.states;
     foreach (entries[i]) begin
       int sel = entries[i].sel;
+      if (sel == GX_SEL_REGISTER) begin
+        if (entries[i].addr == GX_REG_SPREAD_FIRST) spread_first = entries[i].data[31:0];
+        else error($sformatf("image writes register 0x%03h", entries[i].addr));
+        continue;
+      end
       if (sel == 7 || sel == 9 || sel > 11)
         error($sformatf("entry at select %0d, which the tables do not have", sel));
       else if (sel == GX_SEL_TRANS && entries[i].addr >= banks * bank_buckets)
@@ -325,12 +331,14 @@ class gx_image_sim;
             longint'(gx_get(data, lsb + sizes.te_pkey, sizes.pkey_w));
         if (key_seen.exists(key)) error($sformatf("transition key of state %0d repeated", state));
         key_seen[key] = 1;
-        if (bank(state) != address / bank_buckets)
+        if (state < spread_first && bank(state) != address / bank_buckets)
           error($sformatf("state %0d placed in bank %0d", state, address / bank_buckets));
         add_reference(state, gx_get(data, lsb + sizes.te_tgt_a, sizes.tgt_w));
         add_reference(state, gx_get(data, lsb + sizes.te_tgt_b, sizes.tgt_w));
       end
     end
+    if (spread_first < accept_count)
+      error($sformatf("spread states from %0d, below ACCEPT_COUNT %0d", spread_first, accept_count));
     check_marks();
   endfunction
 
@@ -446,14 +454,32 @@ class gx_image_sim;
     end
   endfunction
 
-  // Bucket walk for (state, symbol); returns 0 when the chain limit faults
+  // Bucket walk for (state, symbol) in the state's bank, or in every bank for a spread
+  // state; returns 0 when a walk reaches the chain limit
   function bit probe(int state, int sym, bit satisfied[int], ref bit next[int]);
     bit [31:0] c = gx_crc32c(gx_trans_key_bytes(state, sym));
     int h = c & ((1 << home_bits) - 1);
+    int deepest = 0;
+    bit ok = 1;
     probes++;
+    for (int b = 0; b < banks; b++) begin
+      int depth;
+      if (state < spread_first && b != bank(state)) continue;
+      ok &= walk(state, sym, b * bank_buckets, h, satisfied, next, depth);
+      if (depth > deepest) deepest = depth;
+    end
+    probe_depth += deepest;
+    return ok;
+  endfunction
+
+  // Chain of one bank from the home bucket
+  function bit walk(int state, int sym, int bank_base, int h, bit satisfied[int], ref bit next[int],
+                    output int depth);
+    depth = 0;
     for (int hop = 0; hop < sizes.chain_limit; hop++) begin
-      bit [511:0] data = entry(GX_SEL_TRANS, chain_address(state, h, hop));
+      bit [511:0] data = entry(GX_SEL_TRANS, bank_base + (h + hop) % bank_buckets);
       probe_buckets++;
+      depth++;
       for (int k = 0; k < 4; k++) begin
         int lsb = k * sizes.trans_entry_w;
         int pkey;
@@ -533,6 +559,7 @@ class gx_image_sim;
     largest_entries = 1;
     probes = 0;
     probe_buckets = 0;
+    probe_depth = 0;
     reader.read(doc, tags);
     top = new();
     top.states.push_back(start_state);
