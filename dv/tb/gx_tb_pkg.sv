@@ -16,5 +16,6 @@ package gx_tb_pkg;
   `include "gx_tests_corner.svh"
   `include "gx_tests_ctl.svh"
   `include "gx_tests_loop.svh"
+  `include "gx_tests_stream.svh"
   `include "gx_tests.svh"
 endpackage

@@ -64,6 +64,8 @@ class gx_tests;
       "drain", "reset", "random_init", "counters", "seq_wrap", "axil_bp": gx_tests_ctl::dispatch(env, name);
       "loop_lanes", "loop_overlap", "loop_exception", "loop_end", "loop_reset", "loop_review", "ingress_drain", "ingress_rate", "ingress_gap":
       gx_loop_tests::dispatch(env, name);
+      "stream_overflow", "stream_dedup", "stream_cut", "stream_reset", "stream_shapes":
+      gx_stream_tests::start(env, name);
       default: env.scoreboard.note_failure($sformatf("no test named %s", name));
     endcase
     env.finish();
