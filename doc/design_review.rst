@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan, and again later by a second reading of both. The
 change to eight lanes in the large build was reviewed once more with the unit
-documents of the NFA, stack and result units (rows R16 to R19). Each
+documents of the NFA, stack and result units (rows R16 to R19), and the
+second revision of the step loop in the same way (rows R20 to R24). Each
 row gives the failing case they showed, its severity, the fix now in the
 design, and the test or run that covers it. The tests are named as
 ``make test`` lists them (``dv/tests.list``), and the runs by their make
@@ -204,3 +205,64 @@ target.
        capacity rule
      - ``top_cases_large`` (case ``r19_segments``), ``top_loop_review_large``
        (the same set at the active-state entries exactly and one level past)
+   * - R20
+     - The R16 ending with the loop idle, and the typed creditor reference
+       ending ``<RmtInf><Strd><CdtrRefInf><Tp><CdOrPrtry><Cd>SCOR</Cd>``
+       ``</CdOrPrtry></Tp><Ref>`` with six nested levels. Fed from the
+       stack's forwarding buffer after dedup, a level costs about 12 cycles
+       and the document end waits about 5 more for the last step, so the
+       headers leave near 58 and 73 cycles after the last byte
+     - high
+     - A first child takes its parent's targets from the collector's
+       operation register, dedup's in-order verdict cancels a marked target
+       in the child's lane, and a step that cannot pass ACTIVE resolves at
+       its close
+     - ``top_latency_cases_large`` (cases ``r20_nested_ending_idle`` and
+       ``r20_typed_reference_ending``, both endings at the end of a credit
+       transfer, header within 48 cycles), ``top_stream_*`` for the streaming
+       child under overflow, table faults, violations, document ends, reset,
+       empty parents, the depth limit and a parent of 258 states
+   * - R21
+     - Any document with the engine idle took about 40 cycles from the last
+       beat to the header in both builds, and the budget named no cuts
+     - medium
+     - A document end skips the empty lookup stages of the predicate and
+       result units, the header leaves within about two cycles of the
+       marker, and an end tag is checked against the tag stack and the name
+       store. The budget is 24 cycles (large) and 30 (small)
+     - ``top_latency_cases_large`` and ``top_latency_cases_small`` (cases
+       ``r21_end_path_large`` and ``r21_end_path_small``, with the limits of
+       24 and 30 cycles)
+   * - R22
+     - One parent state with 32 satisfied predicates yields 65 targets from
+       one chain of buckets in one lane, because a bucket's overflow bit is
+       known only two cycles after its read, so the step takes about 43
+       cycles against a bound of 17
+     - medium
+     - A lane reads a chain's next bucket as soon as the previous one shows
+       that it continues, and the compiler spreads the predicated keys of a
+       state that pass one bucket over every bank (spread states, numbered
+       from ``SPREAD_FIRST``)
+     - ``top_loop_review_*`` (the root step of ``/r[@aj='1']//c`` and
+       ``/*[@aj='1']/c`` for 32 values of j, with the step check), buckets
+       per probe of ``top_payment_*``
+   * - R23
+     - Queries ``/r/a/x[@pi='1']`` and ``/r/a//x[@pi='1']`` for i from 1 to
+       32, and ``/r/s``, over ``<r><a><x p1='1' ... p32='1'/></a><s/></r>``.
+       The sibling s (one parent state, bound 17) waited in the in-order
+       collector behind x for 35 to 40 cycles
+     - medium
+     - x's keys are spread over the banks so its targets leave at the
+       collector's full width, and a step that follows an unrelated step may
+       hold its issue until that step's offers will drain
+     - ``top_loop_review_*`` (this case, with the step check on x and s)
+   * - R24
+     - Hashing (state, symbol) in the issue stage lands on the path that
+       already failed by 111 to 171 ps in trials, and a same-state compare
+       across the 16 offers lands on the take path
+     - medium
+     - The hash is computed where the state enters the issue path, and the
+       collapse of duplicate candidates is dropped because the stack's
+       in-flight compare already absorbs the second copy
+     - ``make synth``, of ``gx_nfa`` alone and of the whole large build,
+       with positive slack required at 480 MHz

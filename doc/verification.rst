@@ -54,7 +54,8 @@ The classes sit in ``dv/tb`` and are compiled as one package.
      - ``gx_docgen.svh``, ``gx_querygen.svh``
      - Generate documents, mutants and query sets
    * - ``gx_tests``
-     - ``gx_tests.svh``, ``gx_tests_corner.svh``, ``gx_tests_ctl.svh``
+     - ``gx_tests.svh``, ``gx_tests_corner.svh``, ``gx_tests_ctl.svh``,
+       ``gx_tests_loop.svh``, ``gx_tests_stream.svh``
      - The tests
 
 The model evaluates every document from the specification alone. Where the
@@ -102,6 +103,9 @@ everything. A top-level test is chosen by ``+GX_TEST=name`` and seeded by
    * - ``GX_NUMBERING``
      - How the compiler numbers the states: ``spread`` (the default),
        ``in_order`` or ``one_lane`` (see below)
+   * - ``GX_SPREAD_KEYS``
+     - ``0`` keeps every state's transitions in its own bank, so that no
+       state is spread. Spread states are on by default
 
 A test prints its progress as it runs and ends with the line
 ``N passed, N failed``. The runner takes that line as the verdict, and any
@@ -138,7 +142,7 @@ Tests
      - Replays the directed case files (see below), except those with a
        latency limit
    * - ``latency_cases``
-     - Replays only the case files with a latency limit
+     - Replays only the case files with a latency limit, in both builds
    * - ``payment``
      - The performance measurement on the payment corpus
    * - ``corner_split``, ``corner_deep``
@@ -168,7 +172,26 @@ Tests
      - A document that ends four bytes after a large step, and reset during
        a large step followed by a checked document
    * - ``loop_review``
-     - Review cases R17 to R19 (see below)
+     - Review cases R17 to R19, R22 and R23 (see below)
+   * - ``stream_overflow``
+     - ACTIVE, and then TABLE on a corrupted chain, raised by a parent whose
+       first child already streams from it, each followed by a checked
+       document
+   * - ``stream_dedup``
+     - ``//a//b`` and ``//a//a`` over runs of 120 (large) or 40 (small)
+       nested ``a``, each the first child of the one above, with the step
+       monitor compared with the counter
+   * - ``stream_cut``
+     - Lexer, name and reference violations inside a streaming child, and a
+       document that ends right after a child or is cut by ``tlast`` after
+       a child's start tag
+   * - ``stream_reset``
+     - Reset eight cycles after a first child's start tag is taken, then the
+       same document again
+   * - ``stream_shapes``
+     - Empty elements between a parent and its next start tag, a chain of
+       first children to the depth limit and one level past it, and a
+       parent of 258 states feeding its first child
    * - ``ingress_drain``, ``ingress_rate``, ``ingress_gap``
      - ``DRAIN`` set while the source pauses inside a document and while
        results are owed, a paced source with short pauses, and the gap
@@ -183,25 +206,48 @@ Tables and lanes
 ----------------
 
 The compiler numbers the states with the accepting states first, below
-``ACCEPT_COUNT``. Each state goes to the NFA bank (state number modulo
-``CAP_NFA_BANKS``) that holds the fewest of the states it is likely to be
-active with: the other states reached by the same parent's step, the
-descendant states above it, and the states with the same name test and the
-same test one step up. Ties go to the bank with the fewest states and
-transitions. Transitions are placed by linear probing from the home bucket,
-wrapping inside the state's bank, and a set that needs more than the chain
-limit of 64 buckets, or leaves a run of 64 overflow bits, is refused with a
-placement-failure message instead of a partial image. A test can also ask for
-the states in trie order (``in_order``) or all in bank 0 (``one_lane``, with
-the numbers between them unused).
+``ACCEPT_COUNT``, then the other states, then the spread states from
+``SPREAD_FIRST`` up. A state sits in the NFA bank and lane given by its
+number modulo ``CAP_NFA_BANKS``, so the compiler first chooses a bank for
+every state and then numbers each bank's states in turn. It walks the trie
+along each query's own path, taking ``*`` as a name no query holds and ``//``
+as a child step, and records the states active together at each element on
+the way. A state then takes the bank that holds the fewest of the states it
+shares such a set with, of the states reached by the same step, of the
+descendant states of its path and of the states with the same name test.
+Ties go to the bank with the fewest states and transitions. A bank may take
+a quarter more than its even share of each group while the state numbers
+last, and the numbers left over stay unused.
+
+A state that holds more than four keys on one symbol is a spread state,
+unless it is accepting. Its keys are placed across the banks at the same
+home bucket, each in the bank that holds the fewest keys of that symbol and
+preferably one whose home bucket still has room, and each by the chain rule
+within its bank. Every other state keeps its transitions in its own bank.
+The compiler writes ``SPREAD_FIRST`` with the image, as the value
+``CAP_STATES`` when no state is spread. Transitions are placed by linear
+probing from the home bucket, wrapping inside the bank, and a set that needs
+more than the chain limit of 64 buckets in one bank, or leaves a run of 64
+overflow bits, is refused with a placement-failure message instead of a
+partial image. A test can also ask for the states in trie order
+(``in_order``) or all in bank 0 (``one_lane``, with the numbers between them
+unused), and spread states then come last in the same order.
 
 The image simulator reads the image back through the specification's
-addressing, its own bank and home-bucket arithmetic included, and records the
-lane load of every step it runs: the states of the parent set in each lane,
-the largest step, and the busiest lane against an even split. ``tb_selftest``
-prints these figures for the payment sets and for a chain of descendant
-states, and fails when that chain's busiest lane holds more than two states
-above an even split.
+addressing, its own bank and home-bucket arithmetic included. A probe of a
+spread state walks the home bucket and its chain in every bank, and the
+buckets of every bank count as read. The simulator records the lane load of
+every step it runs: the states of the parent set in each lane, the largest
+step, and the busiest lane against an even split. ``tb_selftest`` prints
+these figures for the payment sets and for a chain of descendant states, and
+fails when that chain's busiest lane holds more than two states above an
+even split.
+
+``make test TEST_ONLY=top_payment`` measured the busiest lane's share of the
+large build's steps at 0.139 on average and 0.222 at worst with this
+numbering (an even split is 0.125), where the numbering by step, path and
+name test alone gave 0.180 and 0.276. The payment sets hold no spread state,
+and a probe reads 1.00 buckets on average in both builds.
 
 Latency and step checks
 -----------------------
@@ -210,7 +256,10 @@ The scoreboard measures every document from the handshake of its ``tlast``
 beat to the handshake of its result header. A case file can set a limit with
 a ``latency`` line, and the case then runs alone with no output backpressure
 in the ``latency_cases`` test, which the ``cases`` test leaves out. The
-``r16_*`` cases use 48 cycles in the large build.
+``r16_*`` and ``r20_*`` cases use 48 cycles in the large build, and the
+``r21_end_path_*`` cases 24 cycles (large) and 30 (small), the budget from
+the last input beat to the header with the step loop idle. The ``r20_*`` and
+``r21_*`` files are written by hand.
 
 The ``loop_*`` tests compare the parent set size that the design's step
 monitor reports for every start tag with the compiler's counter, and fail when
@@ -222,6 +271,12 @@ probes walk up to the chain limit. When the step monitor is not connected the
 tests say so and check results only. Every test prints the first late steps
 with the document still owed a result, and the ``loop_*`` tests also name the
 start tag.
+
+The ``stream_*`` tests compare the set sizes in the same way on their OK
+documents, and report every step past its bound as a missed progress target.
+A first child streams from its parent's targets, so each of them places the
+child's start tag right after its parent's and makes the parent's step large
+or faulty.
 
 The review cases are covered as follows:
 
@@ -237,6 +292,18 @@ The review cases are covered as follows:
   set with a longer ``//a`` chain at the active-state entries exactly and one
   level past them. The test prints how many sets are padded and how many
   words of eight states they take.
+* R20: ``r20_nested_ending_idle`` (the R16 ending after a long text and a
+  comment at the end of a credit transfer, so that the loop is idle) and
+  ``r20_typed_reference_ending`` (six nested levels down to ``Cd`` and then
+  ``Ref``) with the 48-cycle limit, in the large build.
+* R21: ``r21_end_path_large`` and ``r21_end_path_small``, whose last start
+  tag is followed by about 150 bytes of text and two end tags.
+* R22: in ``loop_review``, the root ``<r>`` with 32 attributes that satisfy
+  32 predicates under ``/r[@aj='1']//c`` and ``/*[@aj='1']/c``, one parent
+  state and 65 targets, with the step checked against its bound of 17.
+* R23: in ``loop_review``, ``<r><a><x p1='1' ... p32='1'/></a><s/></r>``
+  under ``/r/a/x[@pi='1']``, ``/r/a//x[@pi='1']`` and ``/r/s``, with the
+  steps of x and s checked against their bound of 17.
 
 Ingress and drain
 -----------------

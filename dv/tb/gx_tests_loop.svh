@@ -14,6 +14,10 @@ class gx_loop_tests;
   // Late steps seen while a deliberately corrupted image was loaded
   int late_in_fault;
 
+  // Cycles and parent sets of the steps reported since start_steps
+  int seen_cycles[$];
+  int seen_states[$];
+
   function new(gx_env env);
     this.env = env;
   endfunction
@@ -122,6 +126,8 @@ class gx_loop_tests;
           int want = want_step_states.pop_front();
           string label = want_step_labels.pop_front();
           int took = int'(env.progress.step_cycles);
+          seen_cycles.push_back(took);
+          seen_states.push_back(int'(env.progress.step_states));
           if (took > int'(env.progress.step_states) + 16 && late_shown < 12) begin
             late_shown++;
             $display("late step: %s, parent set %0d, %0d cycles against a bound of %0d", label,
@@ -141,6 +147,8 @@ class gx_loop_tests;
   task start_steps();
     want_step_states.delete();
     want_step_labels.delete();
+    seen_cycles.delete();
+    seen_states.delete();
     step_mismatches = 0;
     watching = env.progress.connected === 1'b1;
     if (!watching) $display("progress: the design's step monitor is not connected");
@@ -571,8 +579,92 @@ class gx_loop_tests;
   task review();
     parent_keeps_few();
     heavy_dedup();
+    root_fan();
+    sibling_after_fan();
     if (!env.small_build) segments_at_capacity();
     else $display("the segment capacity case runs in the large build only");
+  endtask
+
+  // Check one step reported since start_steps against its parent set and bound
+  function void check_step(int index, int states, string label);
+    if (env.progress.connected !== 1'b1) begin
+      $display("review: %s not timed, the step monitor is not connected", label);
+      return;
+    end
+    if (seen_cycles.size() <= index) begin
+      fail($sformatf("%s: step %0d never reported", label, index));
+      return;
+    end
+    $display("review: %s, parent set %0d, %0d cycles against a bound of %0d", label,
+             seen_states[index], seen_cycles[index], states + 16);
+    if (seen_states[index] != states)
+      fail($sformatf("%s: parent set of %0d states, the construction gives %0d", label,
+                     seen_states[index], states));
+    else if (seen_cycles[index] > states + 16)
+      env.scoreboard.note_miss("progress", $sformatf("%s: %0d cycles against a bound of %0d",
+                                                     label, seen_cycles[index], states + 16));
+  endfunction
+
+  // One parent state with 32 satisfied predicates and 65 targets at the root
+  task root_fan();
+    gx_query queries[$];
+    gx_bytes_t doc = gx_string_bytes({fan_root(32), "<c/><e/></r>"});
+    gx_doc_item item;
+    string names[$];
+    string values[$];
+    int parent[$];
+    int next[$];
+    fan_set(32, queries);
+    start_steps();
+    load(queries, "spread");
+    env.driver.set_stimulus(0, 0, 0, 0);
+    env.monitor.backpressure_percent = 0;
+    for (int j = 0; j < 32; j++) begin
+      names.push_back($sformatf("a%0d", j));
+      values.push_back("1");
+    end
+    parent.push_back(env.compiler.start_state());
+    env.compiler.next_set(parent, "r", names, values, 0, next);
+    $display("review: the root step yields %0d states, %0d spread states in the image",
+             next.size(), env.compiler.spread_count);
+    if (next.size() != 65) fail($sformatf("the root step yields %0d states, the case needs 65",
+                                          next.size()));
+    if (watching) count_steps(doc, "root step with 32 satisfied predicates");
+    item = env.send(doc, "root step with 32 satisfied predicates");
+    want_status(item, GX_OK, 0);
+    stop_steps("root step with 32 satisfied predicates");
+    check_step(0, 1, "root step with 32 satisfied predicates");
+    progress_line("root step with 32 satisfied predicates");
+  endtask
+
+  // A sibling with one parent state behind a step of 96 predicated targets, 64 of them new
+  task sibling_after_fan();
+    string paths[$];
+    gx_query queries[$];
+    string x = "<x";
+    gx_bytes_t doc;
+    gx_doc_item item;
+    for (int i = 1; i <= 32; i++) begin
+      paths.push_back($sformatf("/r/a/x[@p%0d='1']", i));
+      paths.push_back($sformatf("/r/a//x[@p%0d='1']", i));
+      x = {x, $sformatf(" p%0d='1'", i)};
+    end
+    paths.push_back("/r/s");
+    parse_set(paths, queries);
+    doc = gx_string_bytes({"<r><a>", x, "/></a><s/></r>"});
+    start_steps();
+    load(queries, "spread");
+    env.driver.set_stimulus(0, 0, 0, 0);
+    env.monitor.backpressure_percent = 0;
+    if (watching) count_steps(doc, "s after x with 32 predicates");
+    item = env.send(doc, "s after x with 32 predicates");
+    want_status(item, GX_OK, 0);
+    if (item.expected.ids.size() != 65)
+      fail($sformatf("model gives %0d IDs, the construction 65", item.expected.ids.size()));
+    stop_steps("s after x with 32 predicates");
+    check_step(2, 1, "x with 32 predicates");
+    check_step(3, 1, "s after x");
+    progress_line("s after x with 32 predicates");
   endtask
 
   // An element with a parent set of 129 states keeps 12, and its first child steps 12
