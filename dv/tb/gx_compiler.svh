@@ -648,7 +648,7 @@ class gx_compiler extends gx_active_counter;
       load_trans[b]  = 0;
     end
 
-    // Choose each state's bank; the pool index within the bank comes later
+    // Choose each state's bank and its index in that bank's share of the pool
     foreach (order[i]) begin
       gx_trie_node n = order[i];
       gx_trie_node owner = step_owner(n);

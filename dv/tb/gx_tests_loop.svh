@@ -605,6 +605,14 @@ class gx_loop_tests;
                                                      label, seen_cycles[index], states + 16));
   endfunction
 
+  // Print the probes of a document, the buckets they read and their longest walks
+  function void lookup_line(gx_bytes_t doc, string label);
+    gx_result r = env.image.run(doc);
+    $display("review: %s, %0d probes read %0d buckets, %0d in their longest walks, %0d spread states from %0d",
+             label, env.image.probes, env.image.probe_buckets, env.image.probe_depth,
+             env.compiler.spread_count, env.compiler.spread_first);
+  endfunction
+
   // One parent state with 32 satisfied predicates and 65 targets at the root
   task root_fan();
     gx_query queries[$];
@@ -629,6 +637,7 @@ class gx_loop_tests;
              next.size(), env.compiler.spread_count);
     if (next.size() != 65) fail($sformatf("the root step yields %0d states, the case needs 65",
                                           next.size()));
+    lookup_line(doc, "root step with 32 satisfied predicates");
     if (watching) count_steps(doc, "root step with 32 satisfied predicates");
     item = env.send(doc, "root step with 32 satisfied predicates");
     want_status(item, GX_OK, 0);
@@ -656,6 +665,7 @@ class gx_loop_tests;
     load(queries, "spread");
     env.driver.set_stimulus(0, 0, 0, 0);
     env.monitor.backpressure_percent = 0;
+    lookup_line(doc, "s after x with 32 predicates");
     if (watching) count_steps(doc, "s after x with 32 predicates");
     item = env.send(doc, "s after x with 32 predicates");
     want_status(item, GX_OK, 0);

@@ -269,37 +269,56 @@ class gx_stream_tests extends gx_loop_tests;
     progress_line("violations in a streaming child");
   endtask
 
-  // The document ends while its last first child streams, whole and cut by tlast
+  // The document ends while its last first child streams, whole and cut by tlast. Under the
+  // root with 32 satisfied predicates the child steps 65 states a few bytes before the end.
   task end_in_child();
     int k = chain_length();
     gx_query queries[$];
     gx_doc_item item;
+    string endings[3] = '{"<c/></r>", "<c><c/></c></r>", "<e><c/></e></r>"};
+    string cuts[2] = '{"<c>", "<c><c>"};
     chain_set(k, queries);
     load(queries, "spread");
     env.driver.set_stimulus(0, 0, 0, 0);
     env.monitor.backpressure_percent = 0;
     item = env.send(gx_string_bytes({chain_open(k), "<c/>", chain_close(k)}),
-                    "end right after a streaming child");
+                    "end after a streaming child");
+    want_status(item, GX_OK, 0);
+    foreach (cuts[i]) begin
+      item = env.send(gx_string_bytes({chain_open(k), cuts[i]}), $sformatf(
+                      "tlast right after %s", cuts[i]));
+      want_status(item, GX_MALFORMED, 3);
+    end
+    item = env.send(gx_string_bytes({chain_open(k), "<c/>", chain_close(k)}), "good after them");
     want_status(item, GX_OK, 0);
     env.wait_results();
-    item = env.send(gx_string_bytes({chain_open(k), "<c>"}), "tlast right after a child's tag");
-    want_status(item, GX_MALFORMED, 3);
-    item = env.send(gx_string_bytes({chain_open(k), "<c><c>"}),
-                    "tlast right after a child's first child");
-    want_status(item, GX_MALFORMED, 3);
-    item = env.send(gx_string_bytes({chain_open(k), "<c/>", chain_close(k)}), "good after them");
+
+    fan_set(32, queries);
+    load(queries, "spread");
+    foreach (endings[i]) begin
+      item = env.send(gx_string_bytes({fan_root(32), endings[i]}), $sformatf(
+                      "root of 65 targets, then %s", endings[i]));
+      want_status(item, GX_OK, 0);
+    end
+    foreach (cuts[i]) begin
+      item = env.send(gx_string_bytes({fan_root(32), cuts[i]}), $sformatf(
+                      "root of 65 targets, tlast right after %s", cuts[i]));
+      want_status(item, GX_MALFORMED, 3);
+    end
+    item = env.send(gx_string_bytes({fan_root(32), "<e/></r>"}), "good after them");
     want_status(item, GX_OK, 0);
     env.wait_results();
     progress_line("document ends in a streaming child");
   endtask
 
-  // Reset while a first child streams from a large parent, then a checked document
+  // Reset at several delays after a first child's start tag is taken, while the child streams
+  // from a large parent, then the same document again
   task reset_in_child();
     int k = chain_length();
+    int delays[4] = '{4, 12, 20, 32};
     gx_query queries[$];
     gx_bytes_t doc;
     gx_doc_item item;
-    longint unsigned sent_before;
     string head;
     chain_set(k, queries);
     load(queries, "spread");
@@ -307,36 +326,39 @@ class gx_stream_tests extends gx_loop_tests;
     doc = gx_string_bytes({head, repeat_text("<c/>", 40), "</c>", chain_close(k)});
     env.driver.set_stimulus(0, 0, 0, 0);
     env.monitor.backpressure_percent = 0;
-    sent_before = env.driver.bytes_sent;
-    item = env.send(doc, "cut by reset");
-    while (env.driver.bytes_sent < sent_before + head.len()) @(posedge env.ctl.clk);
-    repeat (8) @(posedge env.ctl.clk);
+    foreach (delays[d]) begin
+      longint unsigned sent_before = env.driver.bytes_sent;
+      item = env.send(doc, $sformatf("cut by reset %0d cycles after the child", delays[d]));
+      while (env.driver.bytes_sent < sent_before + head.len()) @(posedge env.ctl.clk);
+      repeat (delays[d]) @(posedge env.ctl.clk);
 
-    // Pulse rst_n at a falling edge, as the checkers' reset properties need
-    @(negedge env.ctl.clk);
-    $display("[%0d] reset with %0d bytes of the document taken, the child's tag ends at byte %0d",
-             env.ctl.cycle, env.driver.bytes_sent - sent_before, head.len());
-    env.ctl.rst_n <= 1'b0;
-    env.driver.idle_bus();
-    env.axil.idle_bus();
-    @(posedge env.ctl.clk);
-    env.scoreboard.restart();
-    repeat (9) @(posedge env.ctl.clk);
-    env.ctl.rst_n <= 1'b1;
-    @(posedge env.ctl.clk);
-    env.axil.forget_stage();
-    env.doc_limit = 16777216;
-    env.model.doc_limit = 16777216;
-    while (env.driver.busy) @(posedge env.ctl.clk);
-    env.wait_ready();
+      // Pulse rst_n at a falling edge, as the checkers' reset properties need
+      @(negedge env.ctl.clk);
+      $display("[%0d] reset with %0d bytes of the document taken, the child's tag ends at byte %0d",
+               env.ctl.cycle, env.driver.bytes_sent - sent_before, head.len());
+      env.ctl.rst_n <= 1'b0;
+      env.driver.idle_bus();
+      env.axil.idle_bus();
+      @(posedge env.ctl.clk);
+      env.scoreboard.restart();
+      repeat (9) @(posedge env.ctl.clk);
+      env.ctl.rst_n <= 1'b1;
+      @(posedge env.ctl.clk);
+      env.axil.forget_stage();
+      env.doc_limit = 16777216;
+      env.model.doc_limit = 16777216;
+      while (env.driver.busy) @(posedge env.ctl.clk);
+      env.wait_ready();
 
-    // Write the image registers again, the tables kept their contents
-    load(queries, "spread");
-    item = env.send(doc, "the same document after the reset");
-    want_status(item, GX_OK, 0);
-    void'(env.send(gx_string_bytes({chain_open(k), "<c/>", chain_close(k)}), "a short one after it"));
-    env.wait_results();
-    progress_line("reset in a streaming child");
+      // Write the image registers again, the tables kept their contents
+      load(queries, "spread");
+      item = env.send(doc, "the same document after the reset");
+      want_status(item, GX_OK, 0);
+      void'(env.send(gx_string_bytes({chain_open(k), "<c/>", chain_close(k)}),
+                     "a short one after it"));
+      env.wait_results();
+      progress_line($sformatf("reset %0d cycles after a streaming child", delays[d]));
+    end
   endtask
 
   // An empty element's step writes no set, so the sibling after it steps from the parent
