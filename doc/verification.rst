@@ -217,7 +217,9 @@ shares such a set with, of the states reached by the same step, of the
 descendant states of its path and of the states with the same name test.
 Ties go to the bank with the fewest states and transitions. A bank may take
 a quarter more than its even share of each group while the state numbers
-last, and the numbers left over stay unused.
+last, and the numbers left over stay unused. A set whose groups, each
+rounded up to a whole row of banks, would not fit the state numbers is
+numbered densely in trie order instead.
 
 A state that holds more than four keys on one symbol is a spread state,
 unless it is accepting. Its keys are placed across the banks at the same

@@ -626,6 +626,10 @@ class gx_compiler extends gx_active_counter;
       pool_cap[p] = (pool_count[p] + banks - 1) / banks;
       room -= pool_cap[p];
     end
+
+    // Number a set that fills the state numbers densely in trie order, because whole rows of
+    // banks per pool would not fit
+    if (room < 0) return number_fixed(order, accepting, err);
     foreach (pool_cap[p]) begin
       int slack = pool_cap[p] / 4 + 2;
       if (pool_count[p] == 0) continue;
