@@ -186,8 +186,9 @@ Tests
        document that ends right after a child or is cut by ``tlast`` after
        a child's start tag
    * - ``stream_reset``
-     - Reset eight cycles after a first child's start tag is taken, then the
-       same document again
+     - Reset 4, 12, 20 and 32 cycles after a first child's start tag is
+       taken, each followed by the same document, with ``SPREAD_FIRST`` read
+       after the reset and after the image load
    * - ``stream_shapes``
      - Empty elements between a parent and its next start tag, a chain of
        first children to the depth limit and one level past it, and a

@@ -349,9 +349,11 @@ class gx_stream_tests extends gx_loop_tests;
       env.model.doc_limit = 16777216;
       while (env.driver.busy) @(posedge env.ctl.clk);
       env.wait_ready();
+      env.check_reg(GX_REG_SPREAD_FIRST, env.sizes.states, "SPREAD_FIRST after reset");
 
       // Write the image registers again, the tables kept their contents
       load(queries, "spread");
+      env.check_reg(GX_REG_SPREAD_FIRST, env.compiler.spread_first, "SPREAD_FIRST after the load");
       item = env.send(doc, "the same document after the reset");
       want_status(item, GX_OK, 0);
       void'(env.send(gx_string_bytes({chain_open(k), "<c/>", chain_close(k)}),
