@@ -182,9 +182,10 @@ Tests
        nested ``a``, each the first child of the one above, with the step
        monitor compared with the counter
    * - ``stream_cut``
-     - Lexer, name and reference violations inside a streaming child, and a
-       document that ends right after a child or is cut by ``tlast`` after
-       a child's start tag
+     - Lexer, name and reference violations inside a streaming child, and
+       documents that end right after a child or are cut by ``tlast`` after
+       a child's start tag, below a nested chain and below the root with 32
+       satisfied predicates
    * - ``stream_reset``
      - Reset 4, 12, 20 and 32 cycles after a first child's start tag is
        taken, each followed by the same document, with ``SPREAD_FIRST`` read
