@@ -588,7 +588,7 @@ class gx_loop_tests;
   // Check one step reported since start_steps against its parent set and bound
   function void check_step(int index, int states, string label);
     if (env.progress.connected !== 1'b1) begin
-      $display("review: %s not timed, the step monitor is not connected", label);
+      fail($sformatf("%s: the step monitor is not connected, so the step cannot be timed", label));
       return;
     end
     if (seen_cycles.size() <= index) begin

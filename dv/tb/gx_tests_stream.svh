@@ -36,7 +36,8 @@ class gx_stream_tests extends gx_loop_tests;
   function void check_stream_progress(string name);
     int late = env.steps_late - late_in_fault;
     if (env.progress.connected !== 1'b1) begin
-      $display("progress: the design's step monitor is not connected, the bound is not checked");
+      fail($sformatf("%s: the design's step monitor is not connected, so the bound cannot be checked",
+                     name));
       return;
     end
     $display("progress: %0d steps, %0d over their active-state count plus 16, worst slack %0d",
