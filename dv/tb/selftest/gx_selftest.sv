@@ -280,13 +280,17 @@ module gx_selftest;
     end
 
     // Refuse a key whose entries cannot fit within the chain limit
+    // The owner of the keys is accepting, because an accepting state is never spread
     begin
       gx_compiler compiler = new(0);
       gx_query queries[$];
       string err;
+      gx_query owner;
+      void'(gx_parse_query("/a", 300, owner, err));
+      queries.push_back(owner);
       for (int i = 0; i < 300; i++) begin
         gx_query q;
-        void'(gx_parse_query($sformatf("//IntrBkSttlmAmt[@Ccy='C%03d']", i), i, q, err));
+        void'(gx_parse_query($sformatf("/a/x[@k='C%03d']", i), i, q, err));
         queries.push_back(q);
       end
       accepted = compiler.compile(queries, err);
