@@ -38,9 +38,6 @@ module gx_lex (
   localparam FIFO_DEPTH = 2;
   localparam CREDIT_W = 4;
 
-  // Bound the start tags that one group can end
-  localparam [CREDIT_W-1:0] GROUP_STARTS_MAX = (GX_W >= 4) ? 4'd2 : 4'd1;
-
   input wire clk;
   input wire rst_n;
   input wire gx_ing_grp_valid;
@@ -121,14 +118,13 @@ module gx_lex (
 
   // Scan the bytes
   wire gx_lex_scan_busy;
-  wire gx_lex_valid_loop;
   wire gx_lex_valid_s3;
+  wire gx_lex_hold_s3;
   wire [8*GX_W-1:0] gx_lex_data_s3;
   wire [SIDE_W-1:0] gx_lex_side_s3;
   wire [6*GX_W-1:0] gx_lex_state_s3;
   wire [5:0] gx_lex_final_s3;
   wire [1:0] gx_lex_starts_s3;
-  wire [1:0] gx_lex_starts_now;
 
   gx_lex_scan #(
       .SIDE_W(SIDE_W)
@@ -136,7 +132,6 @@ module gx_lex (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .gx_lex_scan_front     (gx_lex_front),
-      .gx_lex_scan_adv       (gx_lex_adv),
       .gx_lex_scan_in_valid  (gx_lex_head_valid),
       .gx_lex_scan_in_data   (gx_lex_head_data),
       .gx_lex_scan_in_count  (gx_lex_head_side[2:0]),
@@ -148,9 +143,7 @@ module gx_lex (
       .gx_lex_scan_state_s3  (gx_lex_state_s3),
       .gx_lex_scan_final_s3  (gx_lex_final_s3),
       .gx_lex_scan_starts_s3 (gx_lex_starts_s3),
-      .gx_lex_scan_starts_now(gx_lex_starts_now),
-      .gx_lex_scan_busy      (gx_lex_scan_busy),
-      .gx_lex_scan_valid_loop(gx_lex_valid_loop)
+      .gx_lex_scan_busy      (gx_lex_scan_busy)
   );
 
   // Decode the bytes and track the context
@@ -180,7 +173,7 @@ module gx_lex (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .gx_lex_ctx_adv          (gx_lex_adv),
-      .gx_lex_ctx_valid_s3     (gx_lex_valid_s3),
+      .gx_lex_ctx_valid_s3     (gx_lex_valid_s3 & !gx_lex_hold_s3),
       .gx_lex_ctx_data_s3      (gx_lex_data_s3),
       .gx_lex_ctx_state_s3     (gx_lex_state_s3),
       .gx_lex_ctx_final_s3     (gx_lex_final_s3),
@@ -254,18 +247,20 @@ module gx_lex (
       .gx_lex_tok_code         (gx_lex_tok_code)
   );
 
-  // Count the work credits. Start tags between the scan and the event buffer hold a reservation, so
-  // the spend at the buffer can never take the count below zero.
+  // Count the work credits. A group waits in S3, where its start tags are known, until the
+  // free credits cover them. Its start tags then hold a reservation up to the event buffer,
+  // so the spend there can never take the count below zero.
   reg [CREDIT_W-1:0] gx_lex_credits_q;
   reg [CREDIT_W-1:0] gx_lex_reserved_q;
   wire [CREDIT_W-1:0] gx_lex_avail = gx_lex_credits_q - gx_lex_reserved_q;
-  wire gx_lex_credit_ok = !gx_lex_valid_loop | (gx_lex_avail >= GROUP_STARTS_MAX);
+  assign gx_lex_hold_s3 = gx_lex_valid_s3 & ({2'b00, gx_lex_starts_s3} > gx_lex_avail);
   wire [1:0] gx_lex_returns = {1'b0, gx_sym_credit_ret} + {1'b0, gx_prd_credit_ret} +
                               {1'b0, gx_nfa_credit_ret};
-  wire [1:0] gx_lex_reserve = gx_lex_front ? gx_lex_starts_now : 2'd0;
+  wire [1:0] gx_lex_reserve = (gx_lex_adv & gx_lex_valid_s3 & !gx_lex_hold_s3) ?
+                              gx_lex_starts_s3 : 2'd0;
   wire [1:0] gx_lex_release = (gx_lex_adv & gx_lex_valid_s6) ? gx_lex_starts_s6 : 2'd0;
 
-  assign gx_lex_front = gx_lex_adv & gx_lex_credit_ok;
+  assign gx_lex_front = gx_lex_adv & !gx_lex_hold_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

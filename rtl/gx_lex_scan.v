@@ -5,7 +5,6 @@ module gx_lex_scan #(
     clk,
     rst_n,
     gx_lex_scan_front,
-    gx_lex_scan_adv,
     gx_lex_scan_in_valid,
     gx_lex_scan_in_data,
     gx_lex_scan_in_count,
@@ -17,9 +16,7 @@ module gx_lex_scan #(
     gx_lex_scan_state_s3,
     gx_lex_scan_final_s3,
     gx_lex_scan_starts_s3,
-    gx_lex_scan_starts_now,
-    gx_lex_scan_busy,
-    gx_lex_scan_valid_loop
+    gx_lex_scan_busy
 );
 
   // The shared file holds the sizes of every unit, most of them unused here
@@ -36,7 +33,6 @@ module gx_lex_scan #(
   input wire clk;
   input wire rst_n;
   input wire gx_lex_scan_front;
-  input wire gx_lex_scan_adv;
   input wire gx_lex_scan_in_valid;
   input wire [8*GX_W-1:0] gx_lex_scan_in_data;
   input wire [2:0] gx_lex_scan_in_count;
@@ -48,9 +44,7 @@ module gx_lex_scan #(
   output reg [STATE_W*GX_W-1:0] gx_lex_scan_state_s3;
   output reg [STATE_W-1:0] gx_lex_scan_final_s3;
   output reg [1:0] gx_lex_scan_starts_s3;
-  output wire [1:0] gx_lex_scan_starts_now;
   output reg gx_lex_scan_busy;
-  output wire gx_lex_scan_valid_loop;
 
   // Build one state map per byte, independent of the current state
   wire [ MAP_W-1:0] gx_lex_scan_step_map [0:GX_W-1];
@@ -176,8 +170,6 @@ module gx_lex_scan #(
   endgenerate
 
   // Apply the composed maps to the current state
-  assign gx_lex_scan_valid_loop = gx_lex_scan_loop_valid;
-
   reg [STATE_W-1:0] gx_lex_scan_state_q;
   reg [STATE_W*GX_W-1:0] gx_lex_scan_before;
   reg [1:0] gx_lex_scan_starts;
@@ -202,7 +194,7 @@ module gx_lex_scan #(
     end
   end
 
-  assign gx_lex_scan_starts_now = gx_lex_scan_loop_valid ? gx_lex_scan_starts : 2'd0;
+  wire [1:0] gx_lex_scan_starts_now = gx_lex_scan_loop_valid ? gx_lex_scan_starts : 2'd0;
 
   // Select the state after the group with a one-hot AND-OR mux
   reg [STATE_W-1:0] gx_lex_scan_after;
@@ -230,8 +222,6 @@ module gx_lex_scan #(
         if (gx_lex_scan_loop_valid) begin
           gx_lex_scan_state_q <= gx_lex_scan_end_s2 ? ST_TEXT : gx_lex_scan_after;
         end
-      end else if (gx_lex_scan_adv) begin
-        gx_lex_scan_valid_s3 <= 1'b0;
       end
     end
   end

@@ -616,4 +616,13 @@ task automatic run_all();
   end else begin
     $display("paused source: not run in the large build, whose input cannot outrun its lexer");
   end
+  $display("  %0d passed, %0d failed so far", passed, failed);
+
+  $display("phase: exact credits");
+  run_exact_credits();
+  $display("  %0d passed, %0d failed so far", passed, failed);
+
+  $display("phase: end path");
+  run_end_path(END_ING_MAX, END_LEX_MAX);
+  $display("  %0d passed, %0d failed so far", passed, failed);
 endtask

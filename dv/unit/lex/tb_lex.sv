@@ -11,6 +11,10 @@ module tb_lex;
   localparam int ING_FILL = (GX_W == 4) ? 12 : 4;
   localparam int ING_PAUSE = 2;
 
+  // Most cycles of the document end through the ingress and the lexer, from the specification
+  localparam int END_ING_MAX = 99;
+  localparam int END_LEX_MAX = 99;
+
   // Document under test with its hand-derived result (status -1: take the model's)
   typedef struct {
     string name;
@@ -299,6 +303,7 @@ module tb_lex;
 
   // Return each start tag's credit after a random delay on one of the three lines
   int credit_due[$];
+  int credit_budget = -1;
   int outstanding = 0;
   int cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
@@ -310,8 +315,9 @@ module tb_lex;
     gx_prd_credit_ret <= 0;
     gx_nfa_credit_ret <= 0;
     for (int k = 0; k < credit_due.size() && used != 3'b111; k++) begin
-      if (credit_due[k] <= cycle) begin
+      if (credit_due[k] <= cycle && credit_budget != 0) begin
         int line;
+        if (credit_budget > 0) credit_budget--;
         line = $urandom_range(2);
         while (used[line]) line = (line + 1) % 3;
         used[line] = 1;
@@ -521,6 +527,8 @@ module tb_lex;
   endfunction
 
   `include "gx_lex_cases.svh"
+  `include "gx_lex_end_path.svh"
+  `include "gx_lex_credits.svh"
 
   initial begin
     s_axis_tvalid = 0;
