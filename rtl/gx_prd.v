@@ -273,7 +273,9 @@ module gx_prd (
       gx_prd_dec_event_q == GX_EV_STAG_EMPTY || gx_prd_dec_event_q == GX_EV_ETAG ||
       gx_prd_dec_event_q == GX_EV_DOC_END || gx_prd_dec_event_q == GX_EV_EXC;
   assign gx_prd_acc_take = gx_prd_dec_valid_q && (!gx_prd_acc_push || !gx_prd_slot_full);
-  wire gx_prd_slot_write = gx_prd_acc_take && gx_prd_acc_push;
+  wire gx_prd_slot_load = gx_prd_acc_take && gx_prd_acc_push;
+  wire gx_prd_acc_bypass;
+  wire gx_prd_slot_write = gx_prd_slot_load && !gx_prd_acc_bypass;
 
   reg [2:0] gx_prd_acc_kind;
   reg [GX_SYM_W-1:0] gx_prd_acc_slot_sym;
@@ -503,7 +505,7 @@ module gx_prd (
   end
 
   always @(posedge clk) begin
-    if (gx_prd_slot_write) begin
+    if (gx_prd_slot_load) begin
       gx_prd_slot_kind_q[gx_prd_wr_idx] <= gx_prd_acc_kind;
       gx_prd_slot_sym_q[gx_prd_wr_idx] <= gx_prd_acc_slot_sym;
       gx_prd_slot_probe_q[gx_prd_wr_idx] <= gx_prd_acc_probe;
@@ -555,6 +557,15 @@ module gx_prd (
   wire gx_prd_te_open = !gx_prd_te_valid_q || gx_nfa_te_ready;
   wire gx_prd_te_load = gx_prd_out_avail && gx_prd_te_open;
 
+  // Send a tag event from stage A straight to the output register when no item is between A
+  // and the output. The slot is still written, but its pointer does not move. An EXC or
+  // DOC_END drops the PRED items of a tag that never closed on the way.
+  wire gx_prd_acc_rollback = (gx_prd_dec_event_q == GX_EV_EXC) ||
+      (gx_prd_dec_event_q == GX_EV_DOC_END);
+  assign gx_prd_acc_bypass = gx_prd_slot_load && (gx_prd_acc_kind != GX_TE_PRED) &&
+      (gx_prd_slot_used == {(GX_PRD_SLOT_W + 1) {1'b0}}) && gx_prd_te_open && !gx_prd_out_avail &&
+      (gx_prd_acc_rollback || (gx_prd_out_wr_q == gx_prd_out_commit_q));
+
   // Send a tag event straight to the output register when nothing is queued ahead of it. A
   // START waits while PRED items of its tag sit uncommitted, and PRED items always queue.
   wire gx_prd_out_bypass = gx_prd_v2_done && gx_prd_te_open && !gx_prd_out_avail &&
@@ -570,6 +581,8 @@ module gx_prd (
       if (gx_prd_out_push) begin
         gx_prd_out_wr_q <= gx_prd_out_at + 1'b1;
         if (gx_prd_v2_kind != GX_TE_PRED) gx_prd_out_commit_q <= gx_prd_out_at + 1'b1;
+      end else if (gx_prd_acc_bypass && gx_prd_acc_rollback) begin
+        gx_prd_out_wr_q <= gx_prd_out_commit_q;
       end
       if (gx_prd_out_bypass) gx_prd_out_rd_q <= gx_prd_out_at + 1'b1;
       else if (gx_prd_te_load) gx_prd_out_rd_q <= gx_prd_out_rd_q + 1'b1;
@@ -594,14 +607,21 @@ module gx_prd (
       gx_prd_te_valid_q <= 1'b0;
       gx_prd_te_kind_q  <= 3'd0;
     end else if (gx_prd_te_open) begin
-      gx_prd_te_valid_q <= gx_prd_out_avail || gx_prd_out_bypass;
-      if (gx_prd_out_bypass) gx_prd_te_kind_q <= gx_prd_v2_kind;
+      gx_prd_te_valid_q <= gx_prd_out_avail || gx_prd_out_bypass || gx_prd_acc_bypass;
+      if (gx_prd_acc_bypass) gx_prd_te_kind_q <= gx_prd_acc_kind;
+      else if (gx_prd_out_bypass) gx_prd_te_kind_q <= gx_prd_v2_kind;
       else if (gx_prd_out_avail) gx_prd_te_kind_q <= gx_prd_out_kind_q[gx_prd_out_rd_idx];
     end
   end
 
   always @(posedge clk) begin
-    if (gx_prd_out_bypass) begin
+    if (gx_prd_acc_bypass) begin
+      gx_prd_te_sym_q <= gx_prd_acc_slot_sym;
+      gx_prd_te_empty_q <= gx_prd_dec_event_q == GX_EV_STAG_EMPTY;
+      gx_prd_te_off_q <= gx_prd_dec_off_q;
+      gx_prd_te_status_q <= gx_prd_dec_status_q;
+      gx_prd_te_code_q <= gx_prd_dec_code_q;
+    end else if (gx_prd_out_bypass) begin
       gx_prd_te_sym_q <= gx_prd_v2_sym;
       gx_prd_te_empty_q <= gx_prd_slot_empty_q[gx_prd_v2_slot_q];
       gx_prd_te_off_q <= gx_prd_slot_off_q[gx_prd_v2_slot_q];

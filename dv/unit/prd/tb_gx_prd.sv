@@ -6,6 +6,9 @@ module tb_gx_prd;
 
   localparam int TIMEOUT = 20000;
 
+  // Most cycles of an end tag or a document end through an empty unit, from the specification
+  localparam int PRD_END_MAX = 2;
+
   // Symbols of the test image
   localparam int SYM_DOC = 1;
   localparam int SYM_ITEM = 2;
@@ -434,6 +437,8 @@ module tb_gx_prd;
     if (rst_n && gx_sym_tok_valid && gx_prd_tok_ready) tok_accepts++;
     if (rst_n && gx_sym_tok_valid && !gx_prd_tok_ready) tok_stalls++;
   end
+
+  `include "gx_prd_end_path.svh"
 
   // Drive tokens as the resolver would
   initial begin
@@ -1124,6 +1129,9 @@ module tb_gx_prd;
       run_case("thirty_two_predicates");
       te_stall_pct = 0;
     end
+
+    // End tag and document end through an empty unit
+    run_end_path(PRD_END_MAX);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("gx_prd unit test failed");
