@@ -152,6 +152,10 @@ module gx_res (
   reg  [    GX_OFF_W-1:0] gx_res_fail_off_q     [         0:1];
   reg  [    GX_CNT_W-1:0] gx_res_count_q        [         0:1];
   reg  [             1:0] gx_res_doc_ready_q;
+  reg  [             1:0] gx_res_closed_q;
+  wire                    gx_res_end_now;
+  wire                    gx_res_close;
+  wire [             1:0] gx_res_items_of;
   wire                    gx_res_iss_start;
   wire                    gx_res_iss_first;
   wire                    gx_res_iss_multi;
@@ -168,10 +172,8 @@ module gx_res (
 
   // Item pipeline: query list read, bitmap read, write, then the count
   reg                     gx_res_q1_valid_q;
-  reg                     gx_res_q1_mark_q;
   reg                     gx_res_q1_buf_q;
   reg                     gx_res_q2_valid_q;
-  reg                     gx_res_q2_mark_q;
   reg                     gx_res_q2_buf_q;
   wire [   WORD_BITS-1:0] gx_res_u0_mask;
   wire [WORD_FIELD_W-1:0] gx_res_u0_word_field;
@@ -179,13 +181,11 @@ module gx_res (
   wire                    gx_res_u0_item;
   wire [       WORDS-1:0] gx_res_u0_sum;
   reg                     gx_res_u1_valid_q;
-  reg                     gx_res_u1_mark_q;
   reg                     gx_res_u1_buf_q;
   reg  [      WORD_W-1:0] gx_res_u1_word_q;
   reg  [   WORD_BITS-1:0] gx_res_u1_mask_q;
   reg                     gx_res_u1_sum_q;
   reg                     gx_res_u2_valid_q;
-  reg                     gx_res_u2_mark_q;
   reg                     gx_res_u2_buf_q;
   reg  [      WORD_W-1:0] gx_res_u2_word_q;
   reg  [   WORD_BITS-1:0] gx_res_u2_mask_q;
@@ -197,7 +197,6 @@ module gx_res (
   wire                    gx_res_u2_fw2_hit;
   wire                    gx_res_u2_write;
   reg                     gx_res_u3_valid_q;
-  reg                     gx_res_u3_mark_q;
   reg                     gx_res_u3_buf_q;
   reg  [   WORD_BITS-1:0] gx_res_u3_fresh_q;
   reg                     gx_res_u4_valid_q;
@@ -312,13 +311,19 @@ module gx_res (
       .rdata(gx_res_am_rdata)
   );
 
+  // Close the buffer at once on a document end that meets no event ahead of it and a free
+  // buffer. It then takes neither the input stages nor the issuer.
+  assign gx_res_end_now = gx_res_ae_take && (gx_nfa_ae_kind == GX_AE_DOC_END) &&
+      !gx_res_p1_valid_q && !gx_res_p2_valid_q && (gx_res_ef_used_q == 0) &&
+      (gx_res_iss_state_q == ISS_NEXT) && !gx_res_busy_q[gx_res_iss_buf_q];
+
   // Carry events alongside the accept map read
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gx_res_p1_valid_q <= 1'b0;
       gx_res_p2_valid_q <= 1'b0;
     end else begin
-      gx_res_p1_valid_q <= gx_res_ae_take;
+      gx_res_p1_valid_q <= gx_res_ae_take && !gx_res_end_now;
       gx_res_p2_valid_q <= gx_res_p1_valid_q;
     end
   end
@@ -372,6 +377,7 @@ module gx_res (
   assign gx_res_iss_exc = gx_res_iss_start && (gx_res_head_kind == GX_AE_EXC);
   assign gx_res_iss_mark = gx_res_iss_start && (gx_res_head_kind == GX_AE_DOC_END);
   assign gx_res_iss_item = gx_res_iss_first || (gx_res_iss_state_q == ISS_REST);
+  assign gx_res_close = gx_res_iss_mark || gx_res_end_now;
   assign gx_res_iss_last = (gx_res_iss_state_q == ISS_REST) && (gx_res_iss_left_q == 1);
 
   // Issue every item of a list, one a cycle, and take the next event after the last
@@ -388,9 +394,9 @@ module gx_res (
     end else begin
       if (gx_res_iss_first && gx_res_iss_multi || gx_res_iss_last)
         gx_res_iss_state_q <= (gx_res_iss_first && gx_res_iss_multi) ? ISS_REST : ISS_NEXT;
-      if (gx_res_iss_first || gx_res_iss_exc || gx_res_iss_mark)
+      if (gx_res_iss_first || gx_res_iss_exc || gx_res_close)
         gx_res_iss_open_q <= gx_res_iss_first || gx_res_iss_exc;
-      if (gx_res_iss_mark) begin
+      if (gx_res_close) begin
         gx_res_busy_q[gx_res_iss_buf_q] <= 1'b1;
         gx_res_iss_buf_q <= !gx_res_iss_buf_q;
       end
@@ -436,7 +442,7 @@ module gx_res (
       .rdata(gx_res_ql_rdata)
   );
 
-  // Carry items and document ends alongside the query list read
+  // Carry items alongside the query list read
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gx_res_q1_valid_q <= 1'b0;
@@ -446,37 +452,33 @@ module gx_res (
       gx_res_u3_valid_q <= 1'b0;
       gx_res_u4_valid_q <= 1'b0;
     end else begin
-      gx_res_q1_valid_q <= gx_res_iss_item || gx_res_iss_mark;
+      gx_res_q1_valid_q <= gx_res_iss_item;
       gx_res_q2_valid_q <= gx_res_q1_valid_q;
       gx_res_u1_valid_q <= gx_res_q2_valid_q;
       gx_res_u2_valid_q <= gx_res_u1_valid_q;
       gx_res_u3_valid_q <= gx_res_u2_valid_q;
-      gx_res_u4_valid_q <= gx_res_u3_valid_q && !gx_res_u3_mark_q;
+      gx_res_u4_valid_q <= gx_res_u3_valid_q;
     end
   end
 
   always @(posedge clk) begin
-    gx_res_q1_mark_q <= gx_res_iss_mark;
-    gx_res_q1_buf_q  <= gx_res_iss_buf_q;
-    gx_res_q2_mark_q <= gx_res_q1_mark_q;
-    gx_res_q2_buf_q  <= gx_res_q1_buf_q;
+    gx_res_q1_buf_q <= gx_res_iss_buf_q;
+    gx_res_q2_buf_q <= gx_res_q1_buf_q;
   end
 
   // Drop an item whose word index lies past the bitmap
   assign gx_res_u0_word_field = gx_res_ql_rdata[GX_QI_WORD+:WORD_FIELD_W];
   assign gx_res_u0_word = gx_res_u0_word_field[WORD_W-1:0];
-  assign gx_res_u0_item = gx_res_q2_valid_q && !gx_res_q2_mark_q;
+  assign gx_res_u0_item = gx_res_q2_valid_q;
   assign gx_res_u0_mask = ((gx_res_u0_word_field >> WORD_W) == 0) ?
       gx_res_ql_rdata[GX_QI_MASK+:WORD_BITS] : {WORD_BITS{1'b0}};
   assign gx_res_u0_sum = gx_res_sum_q[gx_res_q2_buf_q];
 
   always @(posedge clk) begin
-    gx_res_u1_mark_q <= gx_res_q2_mark_q;
     gx_res_u1_buf_q  <= gx_res_q2_buf_q;
     gx_res_u1_word_q <= gx_res_u0_word;
     gx_res_u1_mask_q <= gx_res_u0_mask;
     gx_res_u1_sum_q  <= gx_res_u0_sum[gx_res_u0_word];
-    gx_res_u2_mark_q <= gx_res_u1_mark_q;
     gx_res_u2_buf_q  <= gx_res_u1_buf_q;
     gx_res_u2_word_q <= gx_res_u1_word_q;
     gx_res_u2_mask_q <= gx_res_u1_mask_q;
@@ -492,8 +494,7 @@ module gx_res (
   assign gx_res_u2_old = gx_res_u2_fw1_hit ? gx_res_fw1_data_q :
       (gx_res_u2_fw2_hit ? gx_res_fw2_data_q : gx_res_u2_stored);
   assign gx_res_u2_new = gx_res_u2_old | gx_res_u2_mask_q;
-  assign gx_res_u2_write = gx_res_u2_valid_q && !gx_res_u2_mark_q &&
-      (gx_res_u2_mask_q != {WORD_BITS{1'b0}});
+  assign gx_res_u2_write = gx_res_u2_valid_q && (gx_res_u2_mask_q != {WORD_BITS{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -516,7 +517,6 @@ module gx_res (
 
   // Keep the bits this item sets first, and count them over two stages
   always @(posedge clk) begin
-    gx_res_u3_mark_q  <= gx_res_u2_mark_q;
     gx_res_u3_buf_q   <= gx_res_u2_buf_q;
     gx_res_u3_fresh_q <= gx_res_u2_mask_q & ~gx_res_u2_old;
     gx_res_u4_buf_q   <= gx_res_u3_buf_q;
@@ -534,22 +534,42 @@ module gx_res (
   assign gx_res_u4_fresh_count = {1'b0, gx_res_u4_part_q[0]} + {1'b0, gx_res_u4_part_q[1]} +
       {1'b0, gx_res_u4_part_q[2]} + {1'b0, gx_res_u4_part_q[3]};
 
-  // Grow the count by the new bits and hand the buffer over behind its last item
+  // Find the buffers that still have an item between the issuer and the count
+  genvar item_buffer;
+  generate
+    for (item_buffer = 0; item_buffer < 2; item_buffer = item_buffer + 1) begin : g_items_of
+      assign gx_res_items_of[item_buffer] =
+          (gx_res_q1_valid_q && (gx_res_q1_buf_q == item_buffer)) ||
+          (gx_res_q2_valid_q && (gx_res_q2_buf_q == item_buffer)) ||
+          (gx_res_u1_valid_q && (gx_res_u1_buf_q == item_buffer)) ||
+          (gx_res_u2_valid_q && (gx_res_u2_buf_q == item_buffer)) ||
+          (gx_res_u3_valid_q && (gx_res_u3_buf_q == item_buffer)) ||
+          (gx_res_u4_valid_q && (gx_res_u4_buf_q == item_buffer));
+    end
+  endgenerate
+
+  // Grow the count by the new bits. A closed buffer is handed over in the cycle after its
+  // last item has been counted, and at once when it has none in flight.
+  wire [1:0] gx_res_closing = {gx_res_close && gx_res_iss_buf_q, gx_res_close && !gx_res_iss_buf_q};
+  wire [1:0] gx_res_hand = (gx_res_closed_q | gx_res_closing) & ~gx_res_items_of;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gx_res_count_q[0]  <= {GX_CNT_W{1'b0}};
       gx_res_count_q[1]  <= {GX_CNT_W{1'b0}};
       gx_res_doc_ready_q <= 2'b00;
+      gx_res_closed_q    <= 2'b00;
     end else begin
       if (gx_res_u4_valid_q) begin
         gx_res_count_q[gx_res_u4_buf_q] <= gx_res_count_q[gx_res_u4_buf_q] +
             {{(GX_CNT_W - BIT_W - 1) {1'b0}}, gx_res_u4_fresh_count};
       end
-      if (gx_res_u3_valid_q && gx_res_u3_mark_q) gx_res_doc_ready_q[gx_res_u3_buf_q] <= 1'b1;
+      gx_res_closed_q <= (gx_res_closed_q | gx_res_closing) & gx_res_items_of;
       if (gx_res_doc_take) begin
-        gx_res_count_q[gx_res_walk_buf]     <= {GX_CNT_W{1'b0}};
-        gx_res_doc_ready_q[gx_res_walk_buf] <= 1'b0;
+        gx_res_count_q[gx_res_walk_buf] <= {GX_CNT_W{1'b0}};
       end
+      gx_res_doc_ready_q <= (gx_res_doc_ready_q | gx_res_hand) &
+          ~({gx_res_walk_buf, !gx_res_walk_buf} & {2{gx_res_doc_take}});
     end
   end
 

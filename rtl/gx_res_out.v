@@ -170,6 +170,7 @@ module gx_res_out (
   wire [           31:0] gx_res_head_word;
   wire                   gx_res_head_last;
   wire                   gx_res_tail_push;
+  wire                   gx_res_head_now;
 
   // Count set bits at or below each position, saturating at two
   function [2*WORD_BITS-1:0] low_counts;
@@ -403,6 +404,10 @@ module gx_res_out (
   assign gx_res_doc_done = (gx_res_doc_take && !gx_res_doc_fail && (gx_res_walk_sum == 0)) ||
       gx_res_body_end || ((gx_res_out_state_q == OUT_CLEAR) && (gx_res_walk_sum == 0));
 
+  // Write a header straight into the output FIFO, since it needs no encoding, unless the
+  // encode stage still holds the previous packet's last word
+  assign gx_res_head_now = gx_res_doc_take && !gx_res_y_valid_q;
+
   always @(*) begin
     gx_res_y_next      = 1'b0;
     gx_res_y_next_raw  = 1'b0;
@@ -410,7 +415,7 @@ module gx_res_out (
     gx_res_y_next_last = gx_res_pair_last;
     gx_res_y_next_head = 1'b0;
     if (gx_res_doc_take) begin
-      gx_res_y_next      = 1'b1;
+      gx_res_y_next      = !gx_res_head_now;
       gx_res_y_next_raw  = 1'b1;
       gx_res_y_next_head = 1'b1;
       gx_res_y_next_last = !gx_res_doc_fail && (gx_res_walk_sum == 0);
@@ -454,10 +459,11 @@ module gx_res_out (
     {(ID_W - WORD_W - BIT_W) {1'b0}}, gx_res_y_hi_word_q, encode(
       gx_res_y_hi_onehot_q
   )};
-  assign gx_res_of_push = gx_res_y_valid_q;
-  assign gx_res_of_push_data = gx_res_y_raw_q ? gx_res_y_data_q : {gx_res_y_hi_id, gx_res_y_lo_id};
-  assign gx_res_of_push_last = gx_res_y_last_q;
-  assign gx_res_of_push_head = gx_res_y_head_q;
+  assign gx_res_of_push = gx_res_y_valid_q || gx_res_head_now;
+  assign gx_res_of_push_data = gx_res_head_now ? gx_res_y_next_data :
+      (gx_res_y_raw_q ? gx_res_y_data_q : {gx_res_y_hi_id, gx_res_y_lo_id});
+  assign gx_res_of_push_last = gx_res_head_now ? gx_res_y_next_last : gx_res_y_last_q;
+  assign gx_res_of_push_head = gx_res_head_now || gx_res_y_head_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -52,8 +52,11 @@ Ports
 Pipeline
 --------
 
-Every event takes the same in-order path, so a document end always follows
-the updates of its own accepts.
+Accepts and exceptions take the same in-order path. A document end closes its
+buffer at the issue stage, or at once when it is taken, and the buffer is
+handed to the walk only when none of its items is left between the issuer
+and the count, so a document end always follows the updates of its own
+accepts.
 
 .. list-table::
    :header-rows: 1
@@ -61,7 +64,9 @@ the updates of its own accepts.
    * - Stage
      - Work
    * - P0
-     - The event is taken. An ``ACCEPT`` reads the accept map at its state
+     - The event is taken. An ``ACCEPT`` reads the accept map at its state. A
+       ``DOC_END`` that finds P1, P2, the event FIFO and the issuer empty and
+       its buffer free closes the buffer here and goes no further
    * - P1, P2
      - The event waits for the accept map entry, which is pushed with it into
        a four-entry event FIFO
@@ -70,7 +75,7 @@ the updates of its own accepts.
        ``ACCEPT`` issues the items of its list one a cycle, reading the query
        list at each, and leaves the FIFO with its last item. An ``EXC`` is
        recorded if it is the document's first, and a ``DOC_END`` closes the
-       buffer and switches to the other one
+       buffer and switches to the other one. Nothing of it enters Q1
    * - Q1, Q2
      - The item waits for the query list
    * - U0
@@ -81,8 +86,7 @@ the updates of its own accepts.
        the mask and written back, and the summary bit is set. The mask bits
        that were clear in the stored word are kept as the item's new bits
    * - U3
-     - The new bits are counted in four quarters. A document end reaching U3
-       hands its buffer to the walk
+     - The new bits are counted in four quarters
    * - U4
      - The quarter counts are added to the document's count
 
@@ -90,9 +94,16 @@ The issuer never waits for an earlier item, so a list of ``n`` items takes
 ``n`` issue cycles whether or not its queries were already set. Single-item
 lists therefore run at one accept event a cycle, and longer lists at one item
 a cycle, which is one accept event every ``n`` cycles because the query list
-has a single port. A document end takes one issue cycle, and the header
-follows about eleven cycles after a document end that meets an empty
-pipeline.
+has a single port.
+
+A closed buffer waits in ``gx_res_closed_q`` while any of Q1 to U4 holds an
+item of it, and is handed over (``gx_res_doc_ready_q``) in the cycle after
+the last one is counted, or in the cycle after the close when none is in
+flight. The items behind the close go to the other buffer, so the wait only
+drains. With the output always ready, the header leaves two cycles after a
+document end that finds its accepts drained, and about eleven cycles after
+one that follows its last accept closely, which still has the accept map,
+the query list and the bitmap update ahead of it.
 
 The count of a document is the number of bits its items set for the first
 time, so it equals the number of IDs in the bitmap whatever the accept
@@ -129,7 +140,10 @@ Output
 ------
 
 At the hand-over the header is built from the sequence number, the status and
-either the count or the code. For an OK document the walk picks the lowest
+either the count or the code. It is written straight into the output FIFO
+when the encode stage before that FIFO is empty, which it always is unless
+the previous packet's last word is in it, and goes through that stage
+otherwise. For an OK document the walk picks the lowest
 set summary bit each cycle, reads that word and writes zero to it in the same
 cycle (the read returns the old contents), and clears the summary bit. The
 words go through a four-entry FIFO to the pairing stage, which takes the two
@@ -206,7 +220,8 @@ bus, with one state whose list has an item in every word, states whose list
 is a single item and states whose list has four items, and drives documents
 of random accepts, first and repeated violations, and back-pressure. Its
 expected packets come from the query sets alone. It checks the header latency
-with the output always ready (at most 12 cycles), one single-item accept a
+with the output always ready, at most 12 cycles right behind the accepts and
+at most two once they have drained, one single-item accept a
 cycle, one list item a cycle for multi-item lists back to back (once with
 every list new to its document and once with every list repeated, so already
 taken), a reset part way through a packet, and read-back of both tables. The
@@ -220,6 +235,8 @@ with a random start state to exercise the summary-bit rule.
      - Measured
    * - Header latency from the document end, output always ready
      - at most 11 cycles
+   * - Header latency from a document end behind drained accepts
+     - 2 cycles
    * - 200 single-item accepts
      - 201 cycles
    * - 180 accepts of lists new to their document (1,920 items, 20

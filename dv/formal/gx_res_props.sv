@@ -48,7 +48,7 @@ module gx_res_props #(
     input logic [         1:0] gx_res_ef_rd_q,
     input logic [         1:0] gx_res_ef_wr_q,
     input logic [         2:0] gx_res_ef_used_q,
-    input logic [         4:0] gx_res_marks,
+    input logic [         1:0] gx_res_closed_q,
     input logic                gx_res_p1_bad,
     input logic                gx_res_p2_bad,
     input logic [         3:0] gx_res_ef_bad,
@@ -57,7 +57,6 @@ module gx_res_props #(
     input logic                gx_res_y_bad,
     input logic                gx_res_p1_valid_q,
     input logic                gx_res_p2_valid_q,
-    input logic [         4:0] gx_res_mark_bufs,
     input logic [         1:0] gx_res_busy_q,
     input logic                gx_res_iss_state_q,
     input logic                gx_res_head_accept,
@@ -220,8 +219,8 @@ module gx_res_props #(
   packet_framing :
   assert property (@(posedge clk) !rst_n || framing_ok);
 
-  // Count the documents inside the unit: ends on their way to the issuer, marks in the
-  // item pipeline, buffers waiting for the walk and headers queued for output. Give the
+  // Count the documents inside the unit: ends on their way to the issuer, closed buffers
+  // waiting for their last items, buffers waiting for the walk and headers queued for output. Give the
   // sequence number of every queued header, and show that a violation status is never
   // 3 wherever it is held. These are lemmas for the checks below.
   logic docs_ok;
@@ -231,8 +230,8 @@ module gx_res_props #(
     logic [         3:0] held_docs;
     logic [SEQ_BITS-1:0] next_seq;
     logic [         1:0] slot;
-    held_docs = 4'(gx_res_p1_end) + 4'(gx_res_p2_end) + 4'(gx_res_marks[0]) +
-        4'(gx_res_marks[1]) + 4'(gx_res_marks[2]) + 4'(gx_res_marks[3]) + 4'(gx_res_marks[4]) +
+    held_docs = 4'(gx_res_p1_end) + 4'(gx_res_p2_end) + 4'(gx_res_closed_q[0]) +
+        4'(gx_res_closed_q[1]) +
         4'(gx_res_doc_ready_q[0]) + 4'(gx_res_doc_ready_q[1]);
     for (int i = 0; i < 4; i++) begin
       slot = gx_res_ef_rd_q + 2'(i);
@@ -271,14 +270,12 @@ module gx_res_props #(
           !gx_res_busy_q[gx_res_iss_buf_q] && gx_res_iss_left_q != 7'd0;
     end
 
-    // Each busy buffer holds one document: a mark on its way, a hand-over or a walk
+    // Each busy buffer holds one document: closed, handed over or walked
     for (int b = 0; b < 2; b++) begin
       logic [2:0] stages;
       stages = 3'(gx_res_doc_ready_q[b]) +
           3'(gx_res_walk_buf == 1'(b) && gx_res_out_state_q != 2'd0);
-      for (int k = 0; k < 5; k++) begin
-        if (gx_res_marks[k] && gx_res_mark_bufs[k] == 1'(b)) stages = stages + 3'd1;
-      end
+      stages = stages + 3'(gx_res_closed_q[b]);
       docs_ok = docs_ok && stages == 3'(gx_res_busy_q[b]);
     end
   end
@@ -432,11 +429,11 @@ bind gx_res gx_res_props #(
     .gx_res_count_any({gx_res_count_q[1] != '0, gx_res_count_q[0] != '0}),
     .gx_res_items({
       gx_res_u4_valid_q,
-      gx_res_u3_valid_q && !gx_res_u3_mark_q,
-      gx_res_u2_valid_q && !gx_res_u2_mark_q,
-      gx_res_u1_valid_q && !gx_res_u1_mark_q,
-      gx_res_q2_valid_q && !gx_res_q2_mark_q,
-      gx_res_q1_valid_q && !gx_res_q1_mark_q
+      gx_res_u3_valid_q,
+      gx_res_u2_valid_q,
+      gx_res_u1_valid_q,
+      gx_res_q2_valid_q,
+      gx_res_q1_valid_q
     }),
     .gx_res_item_bufs({
       gx_res_u4_buf_q,
@@ -483,18 +480,9 @@ bind gx_res gx_res_props #(
     .gx_res_ef_rd_q(gx_res_ef_rd_q),
     .gx_res_ef_wr_q(gx_res_ef_wr_q),
     .gx_res_ef_used_q(gx_res_ef_used_q),
-    .gx_res_marks({
-      gx_res_u3_valid_q && gx_res_u3_mark_q,
-      gx_res_u2_valid_q && gx_res_u2_mark_q,
-      gx_res_u1_valid_q && gx_res_u1_mark_q,
-      gx_res_q2_valid_q && gx_res_q2_mark_q,
-      gx_res_q1_valid_q && gx_res_q1_mark_q
-    }),
+    .gx_res_closed_q(gx_res_closed_q),
     .gx_res_p1_valid_q(gx_res_p1_valid_q),
     .gx_res_p2_valid_q(gx_res_p2_valid_q),
-    .gx_res_mark_bufs({
-      gx_res_u3_buf_q, gx_res_u2_buf_q, gx_res_u1_buf_q, gx_res_q2_buf_q, gx_res_q1_buf_q
-    }),
     .gx_res_busy_q(gx_res_busy_q),
     .gx_res_iss_state_q(gx_res_iss_state_q),
     .gx_res_head_accept(gx_res_head_kind == GX_AE_ACCEPT),

@@ -90,8 +90,13 @@ module tb_res;
   int             seq = 0;
   int             ready_pct = 100;
   int             gap_pct = 0;
+  int             end_pause = 0;
   int             doc_end_cycle    [$];
   int             latency_max = 0;
+
+  // Most cycles from a document end to its header once the accepts have drained, from the
+  // specification
+  localparam int RES_END_MAX = 2;
   int             headers_seen = 0;
   logic    [31:0] got_words        [$];
   packet_t        done_expected    [$];
@@ -308,6 +313,11 @@ module tb_res;
         @(posedge clk);
         #1;
       end
+      if (events[i].kind == GX_AE_DOC_END) begin
+        ae_valid = 0;
+        repeat (end_pause) @(posedge clk);
+        #1;
+      end
       ae_valid  = 1;
       ae_kind   = events[i].kind;
       ae_state  = GX_QID_W'(events[i].state);
@@ -459,6 +469,8 @@ module tb_res;
     #1;
   endtask
 
+  `include "gx_res_end_path.svh"
+
   initial begin
     int start;
     int busy_cycles;
@@ -554,6 +566,9 @@ module tb_res;
     ready_pct = 70;
     for (int d = 0; d < 40; d++) random_doc($urandom_range(12), 20);
     wait_idle();
+
+    $display("tb_res: end path");
+    run_end_path(RES_END_MAX);
 
     $display("tb_res: %0d headers seen", headers_seen);
     $display("%0d passed, %0d failed", passed, failed);
