@@ -129,21 +129,21 @@ module gx_lex (
   gx_lex_scan #(
       .SIDE_W(SIDE_W)
   ) u_scan (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .gx_lex_scan_front     (gx_lex_front),
-      .gx_lex_scan_in_valid  (gx_lex_head_valid),
-      .gx_lex_scan_in_data   (gx_lex_head_data),
-      .gx_lex_scan_in_count  (gx_lex_head_side[2:0]),
-      .gx_lex_scan_in_end    (gx_lex_head_side[28]),
-      .gx_lex_scan_in_side   (gx_lex_head_side),
-      .gx_lex_scan_valid_s3  (gx_lex_valid_s3),
-      .gx_lex_scan_data_s3   (gx_lex_data_s3),
-      .gx_lex_scan_side_s3   (gx_lex_side_s3),
-      .gx_lex_scan_state_s3  (gx_lex_state_s3),
-      .gx_lex_scan_final_s3  (gx_lex_final_s3),
-      .gx_lex_scan_starts_s3 (gx_lex_starts_s3),
-      .gx_lex_scan_busy      (gx_lex_scan_busy)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .gx_lex_scan_front    (gx_lex_front),
+      .gx_lex_scan_in_valid (gx_lex_head_valid),
+      .gx_lex_scan_in_data  (gx_lex_head_data),
+      .gx_lex_scan_in_count (gx_lex_head_side[2:0]),
+      .gx_lex_scan_in_end   (gx_lex_head_side[28]),
+      .gx_lex_scan_in_side  (gx_lex_head_side),
+      .gx_lex_scan_valid_s3 (gx_lex_valid_s3),
+      .gx_lex_scan_data_s3  (gx_lex_data_s3),
+      .gx_lex_scan_side_s3  (gx_lex_side_s3),
+      .gx_lex_scan_state_s3 (gx_lex_state_s3),
+      .gx_lex_scan_final_s3 (gx_lex_final_s3),
+      .gx_lex_scan_starts_s3(gx_lex_starts_s3),
+      .gx_lex_scan_busy     (gx_lex_scan_busy)
   );
 
   // Decode the bytes and track the context
@@ -250,8 +250,8 @@ module gx_lex (
   // Count the work credits. A group waits in S3, where its start tags are known, until the
   // free credits cover them. Its start tags then hold a reservation up to the event buffer,
   // so the spend there can never take the count below zero.
-  reg [CREDIT_W-1:0] gx_lex_credits_q;
-  reg [CREDIT_W-1:0] gx_lex_reserved_q;
+  reg  [CREDIT_W-1:0] gx_lex_credits_q;
+  reg  [CREDIT_W-1:0] gx_lex_reserved_q;
   wire [CREDIT_W-1:0] gx_lex_avail = gx_lex_credits_q - gx_lex_reserved_q;
   assign gx_lex_hold_s3 = gx_lex_valid_s3 & ({2'b00, gx_lex_starts_s3} > gx_lex_avail);
   wire [1:0] gx_lex_returns = {1'b0, gx_sym_credit_ret} + {1'b0, gx_prd_credit_ret} +

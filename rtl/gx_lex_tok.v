@@ -488,6 +488,38 @@ module gx_lex_tok #(
   end
 
   wire gx_lex_tok_drain = gx_lex_tok_out_free & (|gx_lex_tok_pend_q);
+
+  // Find the group's first byte token from the registered slots alone
+  reg gx_lex_tok_lead_any;
+  reg [IDX_W-1:0] gx_lex_tok_lead;
+  integer lead_index;
+  always @(*) begin
+    gx_lex_tok_lead_any = 1'b0;
+    gx_lex_tok_lead = {IDX_W{1'b0}};
+    for (lead_index = GX_W - 1; lead_index >= 0; lead_index = lead_index - 1) begin
+      if (gx_lex_tok_slot_present_s6[lead_index]) begin
+        gx_lex_tok_lead_any = 1'b1;
+        gx_lex_tok_lead = lead_index[IDX_W-1:0];
+      end
+    end
+  end
+
+  // Send the group's first token straight to the output when the buffer is empty and the
+  // output is free, unless it is the exception, whose offset comes from the buffer. The
+  // data is loaded from the registered slots whatever the verdict, so only the valid, the
+  // event and the buffer load wait for the violation search.
+  wire gx_lex_tok_lead_kept = !gx_lex_tok_failed_q && gx_lex_tok_lead_any &&
+      (!gx_lex_tok_found || ({{(3 - IDX_W) {1'b0}}, gx_lex_tok_lead} < gx_lex_tok_first));
+  wire gx_lex_tok_end_first = gx_lex_tok_end_s6 &&
+      (gx_lex_tok_failed_q || (!gx_lex_tok_lead_any && !gx_lex_tok_found));
+  wire gx_lex_tok_open = gx_lex_tok_valid_s6 && gx_lex_tok_out_free && !(|gx_lex_tok_pend_q);
+  wire gx_lex_tok_direct = gx_lex_tok_open && (gx_lex_tok_lead_kept || gx_lex_tok_end_first);
+  reg [SLOTS-1:0] gx_lex_tok_direct_slot;
+  always @(*) begin
+    gx_lex_tok_direct_slot = {SLOTS{1'b0}};
+    if (gx_lex_tok_lead_kept) gx_lex_tok_direct_slot[gx_lex_tok_lead] = 1'b1;
+    else gx_lex_tok_direct_slot[SLOT_END] = 1'b1;
+  end
   wire [SLOTS-1:0] gx_lex_tok_left = gx_lex_tok_pend_q & ~(gx_lex_tok_drain ? gx_lex_tok_pick :
                                                             {SLOTS{1'b0}});
   assign gx_lex_tok_accept = ~|gx_lex_tok_left;
@@ -519,7 +551,13 @@ module gx_lex_tok #(
       gx_lex_tok_failed_q <= 1'b0;
     end else begin
       if (gx_lex_tok_accept) begin
-        gx_lex_tok_pend_q <= gx_lex_tok_valid_s6 ? gx_lex_tok_keep : {SLOTS{1'b0}};
+        if (!gx_lex_tok_valid_s6) begin
+          gx_lex_tok_pend_q <= {SLOTS{1'b0}};
+        end else if (gx_lex_tok_direct) begin
+          gx_lex_tok_pend_q <= gx_lex_tok_keep & ~gx_lex_tok_direct_slot;
+        end else begin
+          gx_lex_tok_pend_q <= gx_lex_tok_keep;
+        end
         if (gx_lex_tok_valid_s6) begin
           gx_lex_tok_failed_q <= !gx_lex_tok_end_s6 && (gx_lex_tok_failed_q || gx_lex_tok_found);
         end
@@ -535,8 +573,11 @@ module gx_lex_tok #(
       gx_lex_tok_valid <= 1'b0;
       gx_lex_tok_event <= GX_EV_NONE;
     end else begin
-      if (gx_lex_tok_out_free) gx_lex_tok_valid <= |gx_lex_tok_pend_q;
-      if (gx_lex_tok_drain) begin
+      if (gx_lex_tok_out_free) gx_lex_tok_valid <= (|gx_lex_tok_pend_q) || gx_lex_tok_direct;
+      if (gx_lex_tok_direct) begin
+        gx_lex_tok_event <= gx_lex_tok_lead_kept ? gx_lex_tok_event_s6[4*gx_lex_tok_lead+:4] :
+                            GX_EV_DOC_END;
+      end else if (gx_lex_tok_drain) begin
         if (gx_lex_tok_pick[SLOT_EXC]) begin
           gx_lex_tok_event <= GX_EV_EXC;
         end else if (gx_lex_tok_pick[SLOT_END]) begin
@@ -549,7 +590,23 @@ module gx_lex_tok #(
   end
 
   always @(posedge clk) begin
-    if (gx_lex_tok_drain) begin
+    if (gx_lex_tok_open) begin
+      if (gx_lex_tok_failed_q || !gx_lex_tok_lead_any) begin
+        gx_lex_tok_data    <= {8 * GX_W{1'b0}};
+        gx_lex_tok_nbytes  <= 3'd0;
+        gx_lex_tok_isval   <= 1'b0;
+        gx_lex_tok_refmask <= {GX_W{1'b0}};
+        gx_lex_tok_off     <= gx_lex_tok_end_off;
+      end else begin
+        gx_lex_tok_data    <= gx_lex_tok_slot_data_s6[gx_lex_tok_lead];
+        gx_lex_tok_nbytes  <= gx_lex_tok_slot_nbytes_s6[gx_lex_tok_lead];
+        gx_lex_tok_isval   <= gx_lex_tok_slot_isval_s6[gx_lex_tok_lead];
+        gx_lex_tok_refmask <= gx_lex_tok_slot_refmask_s6[gx_lex_tok_lead];
+        gx_lex_tok_off     <= gx_lex_tok_slot_off_s6[gx_lex_tok_lead];
+      end
+      gx_lex_tok_status <= GX_ST_OK;
+      gx_lex_tok_code   <= 4'd0;
+    end else if (gx_lex_tok_drain) begin
       if (gx_lex_tok_pick[SLOT_EXC] || gx_lex_tok_pick[SLOT_END]) begin
         gx_lex_tok_data <= {8 * GX_W{1'b0}};
         gx_lex_tok_nbytes <= 3'd0;

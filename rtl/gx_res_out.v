@@ -405,7 +405,7 @@ module gx_res_out (
       gx_res_body_end || ((gx_res_out_state_q == OUT_CLEAR) && (gx_res_walk_sum == 0));
 
   // Write a header straight into the output FIFO, since it needs no encoding, unless the
-  // encode stage still holds the previous packet's last word
+  // encode stage still holds the previous packet's last word.
   assign gx_res_head_now = gx_res_doc_take && !gx_res_y_valid_q;
 
   always @(*) begin

@@ -121,6 +121,31 @@ The tready register is low during reset. The first beat of a document is
 accepted only while ``gx_csr_accepting`` is high. Once a document has started,
 beats are taken until its ``tlast`` whatever ``gx_csr_accepting`` does.
 
+End path
+--------
+
+A ``tlast`` beat reaches the group register three cycles after its handshake:
+one cycle in the beat register, one in the queue, and the group register. The
+queue is not bypassed, because the verdicts of a beat's bytes are ready only
+at the end of the beat stage. In the small build the group register takes one
+byte a cycle, so the end group follows the beat's last byte, and any bytes
+queued ahead of the beat, one a cycle. The lexer unit test times the
+``tlast`` handshake to the end group offered, with documents sent one at a
+time and the lexer always ready (``make test TEST_ONLY=lex_unit``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cycles
+     - Most allowed by the test
+   * - Large
+     - 3
+     - 3
+   * - Small
+     - 4 to 8
+     - 8
+
 Idle flag
 ---------
 

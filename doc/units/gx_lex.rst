@@ -47,7 +47,8 @@ Pipeline
      - ``gx_lex_scan``
      - The loop: one 64-to-1 multiplexer by the current state gives the state
        before each byte and the state after the group. An end group resets it.
-       Start tags of the group are counted here for the credit reservation
+       Start tags of the group are counted here, and the group waits here for
+       their credits
    * - S4 decode
      - ``gx_lex_ctx``
      - ``gx_lex_step`` again per byte with its real state: events, name and
@@ -72,12 +73,11 @@ Pipeline
        dropped and the group's tokens load the event buffer
    * - Output
      - ``gx_lex_tok``
-     - The token register, loaded from the event buffer one token a cycle
+     - The token register, loaded from the event buffer one token a cycle, or
+       from S7 directly when the buffer is empty
 
 A one-byte group needs no composition, so the small build has no S2a and S2
-and applies the S1 map in S3 directly. The credit check then looks at S1,
-the stage in front of S3. With ``gx_sym`` ready, the ``DOC_END`` token of the
-small build is taken seven to eight cycles after its end group.
+and applies the S1 map in S3 directly.
 
 The state map has 64 entries of six bits. The encoding holds 39 markup states
 and six reference states in each of three contexts (character data, a value
@@ -113,7 +113,14 @@ no token or one token passes without a stall. A group yields one token slot
 per byte at most (the token whose event sits at that byte, or a name or value
 run that continues into the next group), then an exception and a document
 end. When it yields more than one, the event buffer holds it and drains one
-token a cycle while the pipeline stands. The queue in front of S1 absorbs the
+token a cycle while the pipeline stands. When the buffer is empty and the
+output is free, the group's first token goes from S7 straight to the token
+register and only the rest enter the buffer. The exception is the one token
+that always goes through the buffer, because its offset is selected there.
+The token data is loaded from the registered slots whatever the violation
+search finds, so only the valid, the event and the buffer load wait for it.
+Once the buffer holds a token, later groups pass through it until a group
+yields no token. The queue in front of S1 absorbs the
 group that arrives in the cycle after the stall begins, so the ready to
 ``gx_ing`` comes from a register. Note that the bypass adds a two-to-one
 multiplexer between the ``gx_ing`` group register and the S1 step logic.
@@ -128,11 +135,22 @@ Work credits
 ``gx_lex`` starts with ``GX_CREDITS`` credits, spends one for each
 ``STAG_NAME`` or ``STAG`` token as the token enters the event buffer, and gets
 one back for each return pulse. Up to three come back in one cycle. The
-credit check sits in S3, where the start tags of a group are first known. A
-group moves into S3 only while the credits not already reserved by start tags
-in S3 to S7 are at least two (one in the small build), which is the most one
-group can end. A group whose start tags are later dropped behind a violation
-releases its reservation without spending, so no credit leaks.
+credit check sits at the exit of S3, on the start-tag count that the loop
+registered with the group. A group leaves S3 unless its start tags (at most
+two, one in the small build) outnumber the credits not already reserved by
+start tags in S4 to S7, and it then reserves one credit for each. A held
+group holds the stages behind it and sends a bubble into S4. A start tag
+therefore holds exactly one credit from the scan until its step resolves or
+the tag is dropped, and a count of ``GX_CREDITS`` lets that many start tags
+out. The check reads only registers, so it adds nothing to the loop. A group
+whose start tags are later dropped behind a violation releases its
+reservation without spending, so no credit leaks.
+
+In the large build one group can end the open start tag (its ``>``) and start
+the next one, whose credit it then waits for. The open tag's own credit comes
+back only after its step, which needs that ``>``, so ``GX_CREDITS`` must be at
+least two in the large build. Every earlier start tag is closed, and its
+credit comes back without any later input.
 
 Checks
 ------
@@ -185,6 +203,32 @@ After the first violation, one ``EXC`` token is sent and every later token of
 the document is dropped except ``DOC_END``. Name or value bytes that precede
 the violation in the same group may still be sent without their event, so
 ``gx_sym`` discards an unfinished name when ``EXC`` arrives.
+
+End path
+--------
+
+The document end leaves the lexer as the last token of its end group, behind
+the group's other tokens, one a cycle. The unit test sends 32 short documents
+with eight different endings one at a time, with the stream always ready and
+prompt credits, and times the end group taken by the lexer to ``DOC_END``
+offered to ``gx_sym`` (``make test TEST_ONLY=lex_unit``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cycles
+     - Most allowed by the test
+   * - Large
+     - 8 to 12
+     - 12
+   * - Small
+     - 6 to 7
+     - 7
+
+A group that yields only ``DOC_END`` takes the fewest cycles. An end tag in the
+end group adds one, and a group of two tokens shortly before the end adds one
+more while its second token keeps the event buffer in use.
 
 Timing
 ------
@@ -263,6 +307,11 @@ DOCLEN with a lowered limit, ``tlast`` inside a tag, a name, a value, a
 reference and a multi-byte character, slow credit returns, toggling
 ``gx_csr_accepting``, random and mutated documents, and a throughput
 measurement with a floor of 3.0 bytes a cycle (large) and 0.9 (small).
+
+The exact-credit phase holds every return and checks that exactly
+``GX_CREDITS`` start tags leave, and then that each credit given back lets
+exactly one more through. The end-path phase times the document end through
+both units (see End path).
 
 ``gx_lex_chk`` asserts the token handshake and format, that only ``DOC_END``
 follows an ``EXC``, the queue bounds, the ready low in reset, and that the

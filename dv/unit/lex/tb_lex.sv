@@ -12,8 +12,8 @@ module tb_lex;
   localparam int ING_PAUSE = 2;
 
   // Most cycles of the document end through the ingress and the lexer, from the specification
-  localparam int END_ING_MAX = 99;
-  localparam int END_LEX_MAX = 99;
+  localparam int END_ING_MAX = (GX_W == 4) ? 3 : 8;
+  localparam int END_LEX_MAX = (GX_W == 4) ? 12 : 7;
 
   // Document under test with its hand-derived result (status -1: take the model's)
   typedef struct {
