@@ -271,7 +271,9 @@ Work credits
 ~~~~~~~~~~~~
 
 ``gx_lex`` holds ``GX_CREDITS`` credits. It spends one for every ``STAG_NAME``
-or ``STAG`` event it emits and stops taking groups while it has none. Each
+or ``STAG`` event it emits, and holds a group only while the group's start
+tags outnumber the free credits, so a start tag holds exactly one credit from
+the lexer's scan until its step resolves or the tag is dropped. Each
 start tag's credit comes back exactly once, on ``gx_sym_credit_ret``,
 ``gx_prd_credit_ret`` or ``gx_nfa_credit_ret`` (one-cycle pulses, at most one
 per unit a cycle). ``gx_nfa`` returns it when the tag's step has finished, and
@@ -382,7 +384,7 @@ Performance budgets
      - one byte a cycle, one lane
    * - Latency
      - result header within 48 cycles of a document's last byte
-     - short end-tag path, a first child launched once its parent's last
+     - the end path below, a first child launched once its parent's last
        target has left the collector and fed from the stack's forwarding
        buffer, and work credits that bound the start tags queued ahead of the
        end
@@ -391,3 +393,62 @@ Performance budgets
      - lanes steered by the state's low bits to their own header and
        transition banks, one probe per state and symbol with the predicates
        compared in parallel, and a pipeline of at most 16 cycles
+
+End path
+~~~~~~~~
+
+With the step engine idle, the result header must leave at most 24 cycles
+after the last input beat in the large build and at most 30 in the small
+build, whose lexer takes a byte a cycle. The rest of the 48 cycles is left for
+start tags whose steps are still queued at the document end. The document end
+passes every unit in order behind the items of its own document. A unit's
+share runs from the handshake in which the end enters it (the ``tlast`` beat
+for ``gx_ing``) to the cycle in which the unit offers it to the next one, with
+every stream ready. The table gives the shares that the unit tests measure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Large
+     - Small
+     - What the end waits for
+     - Measured by
+   * - ``gx_ing``
+     - 3
+     - 4 to 8
+     - beat register, byte queue and group register, and in the small build
+       the bytes ahead of it, one a cycle
+     - ``make test TEST_ONLY=lex_unit``
+   * - ``gx_lex``
+     - 8 to 12
+     - 6 to 7
+     - the lexer pipeline, and the other tokens of the end group, one a cycle
+     - ``make test TEST_ONLY=lex_unit``
+   * - ``gx_sym``
+     -
+     -
+     - the end-tag check (see the unit document)
+     -
+   * - ``gx_prd``
+     - 2
+     - 2
+     - the decode stage, and the output register, which an end takes
+       directly when no lookup is in flight
+     - ``make test TEST_ONLY=prd_unit``
+   * - ``gx_nfa``
+     -
+     -
+     - the last step's resolve (see the unit document)
+     -
+   * - ``gx_res``
+     - 2
+     - 2
+     - the hand-over of the closed buffer, and the output FIFO, which the
+       header enters directly
+     - ``make test TEST_ONLY=res_unit``
+
+In the worst case these four units take 19 cycles in the large build and 19
+in the small build, which leaves 5 and 11 cycles for ``gx_sym`` and
+``gx_nfa`` together. The end of ``gx_res`` is timed from ``DOC_END`` taken
+to the header taken, once the document's accepts have drained.

@@ -93,6 +93,17 @@ pointers step past it. A ``START`` does so only when no ``PRED`` item of its
 tag waits uncommitted, while ``EXC`` and ``DOC_END`` may drop such items on
 the way.
 
+An event that finds no item at all between stages A and V2 (the slot queue
+empty) goes one step further and passes the lookup stages. It leaves stage A
+straight into the output register under the same conditions, and its slot is
+written but not taken, so the slot pointers do not move. An ``EXC`` or
+``DOC_END`` that passes this way moves the write pointer of the event queue
+back to the commit pointer, which drops the ``PRED`` items of an unclosed tag
+as the queued path does. Order is kept, because nothing is queued ahead of
+the event. Most end tags and every document end whose start tag has left
+take this path, and so does a start tag without attributes that follows an
+empty unit.
+
 Memories
 --------
 
@@ -120,10 +131,13 @@ one cycle a byte. Lookups are pipelined, and a new item can enter stage I
 every cycle. Only a collision with several candidates adds a cycle for each
 candidate after the first. The unit testbench drives 100 start tags of the
 form ``<Amt Ccy="EUR"/>`` back to back, and then 100 with a second attribute,
-and measures no stall cycle at the input in either build. ``DOC_END`` leaves
-10 to 11 cycles after its token is taken when a lookup is just ahead of it
-and the consumer is always ready, and six cycles when no lookup is in
-flight.
+and measures no stall cycle at the input in either build.
+
+With the consumer always ready, an end tag or a ``DOC_END`` that enters an
+empty unit leaves two cycles after its token is taken (stage D, then the
+output register), and a ``DOC_END`` right behind an attribute lookup leaves
+after ten (``make test TEST_ONLY=prd_unit``, both builds). The unit test
+fails if the first figure passes two.
 
 Synthesis of the unit alone meets 480 MHz at the slow corner in both builds by
 the layout estimate. The longest path is the four-byte CRC-32C update in
@@ -199,8 +213,9 @@ white space against referenced characters (also split across tokens and in
 tokens with references), two satisfied predicates in one tag, a value under
 another attribute name, a crafted tag and length collision, empty values,
 exceptions with the drop and the credits, throughput, reset in mid-traffic
-followed by a token or a table read at once, and 32 predicates in one tag
-behind a stalled consumer. Random documents then run with backpressure on
+followed by a token or a table read at once, 32 predicates in one tag
+behind a stalled consumer, and the end path of an end tag and a document
+end into an empty unit and behind a lookup. Random documents then run with backpressure on
 both sides.
 
 The collision case does not search for a real CRC-32C collision. It writes a
