@@ -515,10 +515,18 @@ module gx_lex_tok #(
   wire gx_lex_tok_open = gx_lex_tok_valid_s6 && gx_lex_tok_out_free && !(|gx_lex_tok_pend_q);
   wire gx_lex_tok_direct = gx_lex_tok_open && (gx_lex_tok_lead_kept || gx_lex_tok_end_first);
   reg [SLOTS-1:0] gx_lex_tok_direct_slot;
+  reg [GX_OFF_W-1:0] gx_lex_tok_lead_off;
+  integer direct_index;
   always @(*) begin
     gx_lex_tok_direct_slot = {SLOTS{1'b0}};
-    if (gx_lex_tok_lead_kept) gx_lex_tok_direct_slot[gx_lex_tok_lead] = 1'b1;
-    else gx_lex_tok_direct_slot[SLOT_END] = 1'b1;
+    gx_lex_tok_direct_slot[SLOT_END] = !gx_lex_tok_lead_kept;
+    gx_lex_tok_lead_off = gx_lex_tok_slot_off_s6[0];
+    for (direct_index = 0; direct_index < GX_W; direct_index = direct_index + 1) begin
+      if (gx_lex_tok_lead == direct_index[IDX_W-1:0]) begin
+        gx_lex_tok_direct_slot[direct_index] = gx_lex_tok_lead_kept;
+        gx_lex_tok_lead_off = gx_lex_tok_slot_off_s6[direct_index];
+      end
+    end
   end
   wire [SLOTS-1:0] gx_lex_tok_left = gx_lex_tok_pend_q & ~(gx_lex_tok_drain ? gx_lex_tok_pick :
                                                             {SLOTS{1'b0}});
@@ -602,7 +610,7 @@ module gx_lex_tok #(
         gx_lex_tok_nbytes  <= gx_lex_tok_slot_nbytes_s6[gx_lex_tok_lead];
         gx_lex_tok_isval   <= gx_lex_tok_slot_isval_s6[gx_lex_tok_lead];
         gx_lex_tok_refmask <= gx_lex_tok_slot_refmask_s6[gx_lex_tok_lead];
-        gx_lex_tok_off     <= gx_lex_tok_slot_off_s6[gx_lex_tok_lead];
+        gx_lex_tok_off     <= gx_lex_tok_lead_off;
       end
       gx_lex_tok_status <= GX_ST_OK;
       gx_lex_tok_code   <= 4'd0;
