@@ -262,6 +262,16 @@ margin must be checked again after placement. If the loop still misses there,
 the value can be kept in carry-save form, with the carry-propagate add moved
 into a stage of its own ahead of S7.
 
+The synthesis script of ``make synth``, run on ``gx_lex`` alone in the large
+build with the block's constraints, gives 32,081 cells and meets the clock
+with 21 ps to spare by the layout estimate (-132 ps before repair). The worst
+estimated path runs from ``gx_sym_tok_ready`` through the event buffer's
+accept to the S1 and S2 enables. Before the credit check moved behind the
+loop and the token register took its direct load, the same script gave
+32,073 cells, 12 ps to spare and -239 ps before repair, with the worst path
+from the loop state to the credit reservation. The small build was not
+synthesized again.
+
 Ports
 -----
 
