@@ -141,7 +141,10 @@ fails if the first figure passes two.
 
 Synthesis of the unit alone meets 480 MHz at the slow corner in both builds by
 the layout estimate. The longest path is the four-byte CRC-32C update in
-stage A.
+stage A. With the direct path from stage A, the synthesis script of
+``make synth`` on ``gx_prd`` alone in the large build meets the clock with
+0 ps to spare by the layout estimate, against 2 ps on the same run without
+it. The small build was not synthesized again.
 
 Table bus
 ---------

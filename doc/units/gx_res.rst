@@ -249,6 +249,11 @@ The second throughput figure passes one item a cycle only because the
 event FIFO and the two input stages still hold events when the last one is
 taken.
 
+The synthesis script of ``make synth`` on ``gx_res`` alone in the large build
+meets the clock with 7 ps to spare by the layout estimate, on a path from the
+walk's buffer select to the summary bits. The same run on the unit before the
+early close gave 1 ps on the same kind of path.
+
 The proof ``dv/formal/gx_res.sby`` and its limits are described in
 ``dv/formal/README.rst``.
 
