@@ -38,7 +38,8 @@ module gx_prd_chk #(
     input wire [OUT_W:0] gx_prd_out_commit_q,
     input wire [OUT_W:0] gx_prd_out_rd_q,
     input wire gx_prd_out_push,
-    input wire gx_prd_te_load
+    input wire gx_prd_te_load,
+    input wire gx_prd_acc_bypass
 );
 
   localparam [2:0] KIND_PRED = 3'd1;
@@ -130,6 +131,11 @@ module gx_prd_chk #(
   out_pop_filled :
   assert property (@(posedge clk) disable iff (!rst_n) gx_prd_te_load |-> out_visible != 0);
 
+  // A tag event passes the lookup stages only when nothing is between them and the output
+  acc_bypass_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gx_prd_acc_bypass |-> slot_used == 0 && out_visible == 0 && !gx_prd_out_push);
+
   // Table bus
   tbl_ack_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) gx_prd_tbl_ack |=> !gx_prd_tbl_ack);
@@ -192,5 +198,6 @@ bind gx_prd gx_prd_chk #(
     .gx_prd_out_commit_q(gx_prd_out_commit_q),
     .gx_prd_out_rd_q(gx_prd_out_rd_q),
     .gx_prd_out_push(gx_prd_out_push),
-    .gx_prd_te_load(gx_prd_te_load)
+    .gx_prd_te_load(gx_prd_te_load),
+    .gx_prd_acc_bypass(gx_prd_acc_bypass)
 );

@@ -39,7 +39,10 @@ module gx_res_chk #(
     input wire gx_res_wf_pop,
     input wire [2:0] gx_res_of_used_q,
     input wire gx_res_of_push,
-    input wire [1:0] gx_res_out_state_q
+    input wire [1:0] gx_res_out_state_q,
+    input wire [1:0] gx_res_closed_q,
+    input wire [1:0] gx_res_items_of,
+    input wire [1:0] gx_res_doc_ready_q
 );
 
   localparam ISS_REST = 1'b1;
@@ -146,6 +149,22 @@ module gx_res_chk #(
       gx_res_iss_state_q == ISS_REST |-> gx_res_iss_left_q != 7'd0)
   else $error("gx_res_chk: list issued past its last item");
 
+  // A closed buffer is busy and takes no item, and is handed over only once its items are
+  // counted
+  res_closed_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (gx_res_closed_q & ~gx_res_busy_q) == 2'b00)
+  else $error("gx_res_chk: closed buffer not busy");
+
+  res_closed_no_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gx_res_iss_item |-> !gx_res_closed_q[gx_res_iss_buf_q])
+  else $error("gx_res_chk: item issued to a closed buffer");
+
+  res_hand_after_items :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (gx_res_doc_ready_q & ~$past(gx_res_doc_ready_q) & $past(gx_res_items_of)) == 2'b00)
+  else $error("gx_res_chk: buffer handed over with an item still on its way");
+
   // The walk touches its buffer only while a packet is under way
   res_walk_in_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -194,5 +213,8 @@ bind gx_res gx_res_chk #(
     .gx_res_wf_pop     (u_out.gx_res_wf_pop),
     .gx_res_of_used_q  (u_out.gx_res_of_used_q),
     .gx_res_of_push    (u_out.gx_res_of_push),
-    .gx_res_out_state_q(u_out.gx_res_out_state_q)
+    .gx_res_out_state_q(u_out.gx_res_out_state_q),
+    .gx_res_closed_q   (gx_res_closed_q),
+    .gx_res_items_of   (gx_res_items_of),
+    .gx_res_doc_ready_q(gx_res_doc_ready_q)
 );
