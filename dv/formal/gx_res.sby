@@ -14,7 +14,7 @@ docs: depth 6
 apart: mode bmc
 apart: depth 25
 status: mode bmc
-status: depth 21
+status: depth 16
 ids: mode bmc
 ids: depth 25
 empty: mode bmc
