@@ -367,6 +367,25 @@ module tb_gx_sym;
 
   always @(posedge clk) if (rst_n && gx_sym_credit_ret) credits++;
 
+  // Time end tags and document ends from the input handshake of their event token to the
+  // output handshake of the item
+  longint unsigned etag_in_cycles[$];
+  longint unsigned end_in_cycles[$];
+  int unsigned etag_share[$];
+  int unsigned end_share[$];
+  always @(posedge clk) begin
+    if (rst_n && gx_lex_tok_valid && gx_sym_tok_ready) begin
+      if (gx_lex_tok_event == GX_EV_ETAG) etag_in_cycles.push_back(cycle);
+      if (gx_lex_tok_event == GX_EV_DOC_END) end_in_cycles.push_back(cycle);
+    end
+    if (rst_n && gx_sym_tok_valid && gx_prd_tok_ready) begin
+      if (gx_sym_tok_event == GX_EV_ETAG && etag_in_cycles.size() != 0)
+        etag_share.push_back(int'(cycle - etag_in_cycles.pop_front()));
+      if (gx_sym_tok_event == GX_EV_DOC_END && end_in_cycles.size() != 0)
+        end_share.push_back(int'(cycle - end_in_cycles.pop_front()));
+    end
+  end
+
   // End a run that stops making progress: no token in or out and no table ack for a long time
   localparam int WATCHDOG_CYCLES = 20000;
   int stalled = 0;
@@ -547,11 +566,13 @@ module tb_gx_sym;
   endfunction
 
   // Split bytes into chunks of 1 to GX_W; the event rides on the last chunk or follows alone
+  bit event_rides = 0;
+
   function automatic void send_bytes(bytes_t b, bit isval, int unsigned ev);
     int i = 0;
-    bit alone = $urandom_range(0, 3) == 0;
+    bit alone = !event_rides && $urandom_range(0, 3) == 0;
     while (i < b.size()) begin
-      int   n = $urandom_range(1, GX_W);
+      int   n = event_rides ? GX_W : $urandom_range(1, GX_W);
       tok_t t = blank(GX_EV_NONE);
       if (n > b.size() - i) n = b.size() - i;
       for (int k = 0; k < n; k++) t.data[8*k+:8] = b[i+k];
@@ -742,6 +763,7 @@ module tb_gx_sym;
     void'(add_name(k_cross));
     void'(add_name(k_longp1));
     void'(add_name(k_longp2));
+    void'(add_name(str_bytes("RmtInfStr")));
     foreach (vocab[i]) if (!known.exists(key_of(vocab[i]))) void'(add_name(vocab[i]));
     next_sym = GX_SYMS - 1;
     void'(add_name(str_bytes("TopSymbol")));
@@ -1100,6 +1122,71 @@ module tb_gx_sym;
     settle_and_compare("tag stack: random walk to the depth limit, back to back");
   endtask
 
+
+  // Wait until every token sent so far has left and the unit is idle
+  task automatic wait_idle();
+    int guard = 0;
+    while ((in_q.size() != 0 || gx_lex_tok_valid || !gx_sym_idle || out_q.size() < exp_q.size())
+           && guard < 100000) begin
+      @(posedge clk);
+      guard++;
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  int unsigned worst_etag_share = 0;
+  int unsigned worst_end_share = 0;
+
+  // Open elements, let the unit go idle, then close them back to back and end the document.
+  // Each end tag's share runs from the handshake of the token with its last name byte and
+  // its event to the handshake of the end tag leaving the unit.
+  task automatic end_path_case(bytes_t names[$], string what);
+    int unsigned etag_worst = 0;
+    int unsigned etag_sum = 0;
+    event_rides = 1;
+    foreach (names[i]) stag(names[i], 0);
+    wait_idle();
+    etag_in_cycles.delete();
+    end_in_cycles.delete();
+    etag_share.delete();
+    end_share.delete();
+    for (int i = names.size() - 1; i >= 0; i--) etag(names[i]);
+    doc_end();
+    wait_idle();
+    event_rides = 0;
+    foreach (etag_share[i]) begin
+      etag_sum += etag_share[i];
+      if (etag_share[i] > etag_worst) etag_worst = etag_share[i];
+    end
+    check(etag_share.size() == names.size() && end_share.size() == 1, $sformatf(
+          "end path: %s, every end tag and the document end timed", what));
+    if (etag_share.size() != 0 && end_share.size() != 0) begin
+      $display("[%0t] end path: %s: end tags %0d to %0d cycles (last %0d), document end %0d",
+               $time, what, etag_share.min()[0], etag_worst, etag_share[$], end_share[0]);
+      if (etag_worst > worst_etag_share) worst_etag_share = etag_worst;
+      if (end_share[0] > worst_end_share) worst_end_share = end_share[0];
+    end
+    settle_and_compare({"end path: ", what});
+  endtask
+
+  task automatic test_end_path();
+    bytes_t k_nine = str_bytes("RmtInfStr");
+    bytes_t u_nine = str_bytes("RmtInfStx");
+    bytes_t u_eight = str_bytes("CdtrAccx");
+    in_gap_pct = 0;
+    out_stall_pct = 0;
+    repeat (4) @(posedge clk);
+    end_path_case({k_b1b}, "known root of 8 bytes");
+    end_path_case({k_b1b, k_short}, "known names of 8 and 1 bytes");
+    end_path_case({k_b1b, k_nine}, "known name of 9 bytes");
+    end_path_case({k_b1b, k_max}, "known name of 255 bytes");
+    end_path_case({k_b1b, u_nine, u_eight}, "unknown names of 9 and 8 bytes");
+    end_path_case({k_b1b, k_lasta, k_b1a, k_short, k_long, k_nine, k_pair1},
+                  "seven known levels back to back");
+    $display("[%0t] end path: worst end tag %0d cycles, worst document end %0d cycles", $time,
+             worst_etag_share, worst_end_share);
+  endtask
+
   // Typical input without backpressure: names of 2 to 20 bytes in documents
   task automatic test_throughput(real need);
     int unsigned doc_bytes = 0;
@@ -1198,6 +1285,7 @@ module tb_gx_sym;
     out_stall_pct = 80;
     random_docs(20, "random documents, output mostly stalled");
 
+    test_end_path();
     test_throughput(GX_W == 4 ? 2.5 : 0.9);
 
     // Tables can be read again once the block is drained
