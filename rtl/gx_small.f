@@ -12,6 +12,7 @@ rtl/gx_lex.v
 rtl/gx_sym_fifo.v
 rtl/gx_sym_lookup.v
 rtl/gx_sym_check.v
+rtl/gx_sym_front.v
 rtl/gx_sym.v
 rtl/gx_prd_dec.v
 rtl/gx_prd.v

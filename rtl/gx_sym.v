@@ -35,10 +35,10 @@ module gx_sym (
 );
 
   `include "gx_params.vh"
+  `include "gx_sym_entry.vh"
 
   localparam GX_SYM_RING_AW = 6;
   localparam GX_SYM_RING_WORDS = 1 << GX_SYM_RING_AW;
-  localparam GX_SYM_LEN_W = 8;
   localparam GX_SYM_TBL_AW = (GX_NSTORE_W > GX_NHBKT_W) ? GX_NSTORE_W : GX_NHBKT_W;
   localparam GX_SYM_TBL_DW = (GX_NBUCKET_W > 64) ? GX_NBUCKET_W : 64;
 
@@ -55,7 +55,12 @@ module gx_sym (
   localparam GX_SYM_DQ_OFF = GX_SYM_DQ_STATUS + 2;
   localparam GX_SYM_DQ_EVENT = GX_SYM_DQ_OFF + GX_OFF_W;
   localparam GX_SYM_DQ_ISNAME = GX_SYM_DQ_EVENT + 4;
-  localparam GX_SYM_DQ_W = GX_SYM_DQ_ISNAME + 1;
+  localparam GX_SYM_DQ_CHK = GX_SYM_DQ_ISNAME + 1;
+  localparam GX_SYM_DQ_KNOWN = GX_SYM_DQ_CHK + 1;
+  localparam GX_SYM_DQ_BYTES_OK = GX_SYM_DQ_KNOWN + 1;
+  localparam GX_SYM_DQ_LEN_EQ = GX_SYM_DQ_BYTES_OK + 1;
+  localparam GX_SYM_DQ_OPEN_CRC = GX_SYM_DQ_LEN_EQ + 1;
+  localparam GX_SYM_DQ_W = GX_SYM_DQ_OPEN_CRC + 32;
 
   input wire clk;
   input wire rst_n;
@@ -144,6 +149,21 @@ module gx_sym (
   wire gx_sym_tbl_go;
   wire [GX_TBL_DATA_W-1:0] gx_sym_tbl_word;
 
+  wire gx_sym_front_chk;
+  wire gx_sym_front_known;
+  wire gx_sym_front_bytes_ok;
+  wire gx_sym_front_len_eq;
+  wire [31:0] gx_sym_front_crc;
+  wire gx_sym_front_req;
+  wire [GX_NSTORE_W-1:0] gx_sym_front_addr;
+  wire gx_sym_front_grant;
+  wire [63:0] gx_sym_store_rdata;
+  wire [GX_DEPTH_W-1:0] gx_sym_peek_level;
+  wire gx_sym_peek_valid;
+  wire [GX_SYM_ENTRY_W-1:0] gx_sym_peek_entry;
+  wire gx_sym_start_taken;
+  wire gx_sym_dq_match;
+
   wire gx_sym_res_valid;
   wire gx_sym_res_pop;
   wire [3:0] gx_sym_res_event;
@@ -157,6 +177,11 @@ module gx_sym (
   wire [GX_SYM_W-1:0] gx_sym_res_sym;
   wire [GX_SYM_LEN_W-1:0] gx_sym_res_len;
   wire [31:0] gx_sym_res_crc;
+  wire [63:0] gx_sym_res_head;
+  wire [GX_NSTORE_W-1:0] gx_sym_res_ptr;
+  wire gx_sym_res_amb;
+  wire gx_sym_res_chk;
+  wire gx_sym_res_match;
   wire gx_sym_lookup_idle;
   wire gx_sym_check_idle;
 
@@ -276,6 +301,45 @@ module gx_sym (
   assign gx_sym_dq_wdata[GX_SYM_DQ_OFF+:GX_OFF_W] = gx_lex_tok_off;
   assign gx_sym_dq_wdata[GX_SYM_DQ_EVENT+:4] = gx_lex_tok_event;
   assign gx_sym_dq_wdata[GX_SYM_DQ_ISNAME] = gx_sym_in_isname_ev;
+  assign gx_sym_dq_wdata[GX_SYM_DQ_CHK] = gx_sym_front_chk;
+  assign gx_sym_dq_wdata[GX_SYM_DQ_KNOWN] = gx_sym_front_known;
+  assign gx_sym_dq_wdata[GX_SYM_DQ_BYTES_OK] = gx_sym_front_bytes_ok;
+  assign gx_sym_dq_wdata[GX_SYM_DQ_LEN_EQ] = gx_sym_front_len_eq;
+  assign gx_sym_dq_wdata[GX_SYM_DQ_OPEN_CRC+:32] = gx_sym_front_crc;
+
+  // Compare end tags against the open element as their bytes arrive
+  gx_sym_front u_gx_sym_front (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .gx_sym_tok_fire      (gx_sym_tok_fire),
+      .gx_sym_in_event      (gx_lex_tok_event),
+      .gx_sym_in_isname_ev  (gx_sym_in_isname_ev),
+      .gx_sym_in_namebytes  (gx_sym_in_namebytes),
+      .gx_sym_spill         (gx_sym_spill),
+      .gx_sym_spill_word    (gx_sym_asm_join[63:0]),
+      .gx_sym_tail_word     (gx_sym_asm_next),
+      .gx_sym_name_words    (gx_sym_in_name_q ? gx_sym_name_words_q :
+                             {(GX_SYM_RING_AW + 1) {1'b0}}),
+      .gx_sym_len_sum       (gx_sym_len_sum),
+      .gx_sym_start_taken   (gx_sym_start_taken),
+      .gx_sym_peek_level    (gx_sym_peek_level),
+      .gx_sym_peek_valid    (gx_sym_peek_valid),
+      .gx_sym_peek_entry    (gx_sym_peek_entry),
+      .gx_sym_front_req     (gx_sym_front_req),
+      .gx_sym_front_addr    (gx_sym_front_addr),
+      .gx_sym_front_grant   (gx_sym_front_grant),
+      .gx_sym_store_rdata   (gx_sym_store_rdata),
+      .gx_sym_front_chk     (gx_sym_front_chk),
+      .gx_sym_front_known   (gx_sym_front_known),
+      .gx_sym_front_bytes_ok(gx_sym_front_bytes_ok),
+      .gx_sym_front_len_eq  (gx_sym_front_len_eq),
+      .gx_sym_front_crc     (gx_sym_front_crc)
+  );
+
+  // Finish the verdict of a checked end tag at the head of the queue
+  assign gx_sym_dq_match = gx_sym_dq_head[GX_SYM_DQ_KNOWN] ? gx_sym_dq_head[GX_SYM_DQ_BYTES_OK] :
+      (gx_sym_dq_head[GX_SYM_DQ_LEN_EQ] &&
+      (gx_sym_dq_head[GX_SYM_DQ_CRC+:32] == gx_sym_dq_head[GX_SYM_DQ_OPEN_CRC+:32]));
 
   gx_sym_fifo #(
       .WIDTH(GX_SYM_DQ_W),
@@ -334,6 +398,8 @@ module gx_sym (
       .gx_sym_dq_len     (gx_sym_dq_head[GX_SYM_DQ_LEN+:GX_SYM_LEN_W]),
       .gx_sym_dq_crc     (gx_sym_dq_head[GX_SYM_DQ_CRC+:32]),
       .gx_sym_dq_start   (gx_sym_dq_head[GX_SYM_DQ_START+:GX_SYM_RING_AW]),
+      .gx_sym_dq_chk     (gx_sym_dq_head[GX_SYM_DQ_CHK]),
+      .gx_sym_dq_match   (gx_sym_dq_match),
       .gx_sym_ring_we    (gx_sym_ring_we),
       .gx_sym_ring_waddr (gx_sym_wptr_q),
       .gx_sym_ring_wdata (gx_sym_asm_join[63:0]),
@@ -344,6 +410,10 @@ module gx_sym (
       .gx_csr_tbl_addr   (gx_csr_tbl_addr[GX_SYM_TBL_AW-1:0]),
       .gx_csr_tbl_wdata  (gx_csr_tbl_wdata[GX_SYM_TBL_DW-1:0]),
       .gx_sym_tbl_word   (gx_sym_tbl_word),
+      .gx_sym_front_req  (gx_sym_front_req),
+      .gx_sym_front_addr (gx_sym_front_addr),
+      .gx_sym_front_grant(gx_sym_front_grant),
+      .gx_sym_store_rdata(gx_sym_store_rdata),
       .gx_sym_res_valid  (gx_sym_res_valid),
       .gx_sym_res_pop    (gx_sym_res_pop),
       .gx_sym_res_event  (gx_sym_res_event),
@@ -357,6 +427,11 @@ module gx_sym (
       .gx_sym_res_sym    (gx_sym_res_sym),
       .gx_sym_res_len    (gx_sym_res_len),
       .gx_sym_res_crc    (gx_sym_res_crc),
+      .gx_sym_res_head   (gx_sym_res_head),
+      .gx_sym_res_ptr    (gx_sym_res_ptr),
+      .gx_sym_res_amb    (gx_sym_res_amb),
+      .gx_sym_res_chk    (gx_sym_res_chk),
+      .gx_sym_res_match  (gx_sym_res_match),
       .gx_sym_lookup_idle(gx_sym_lookup_idle)
   );
 
@@ -376,6 +451,15 @@ module gx_sym (
       .gx_sym_res_sym    (gx_sym_res_sym),
       .gx_sym_res_len    (gx_sym_res_len),
       .gx_sym_res_crc    (gx_sym_res_crc),
+      .gx_sym_res_head   (gx_sym_res_head),
+      .gx_sym_res_ptr    (gx_sym_res_ptr),
+      .gx_sym_res_amb    (gx_sym_res_amb),
+      .gx_sym_res_chk    (gx_sym_res_chk),
+      .gx_sym_res_match  (gx_sym_res_match),
+      .gx_sym_peek_level (gx_sym_peek_level),
+      .gx_sym_peek_valid (gx_sym_peek_valid),
+      .gx_sym_peek_entry (gx_sym_peek_entry),
+      .gx_sym_start_taken(gx_sym_start_taken),
       .gx_sym_tok_valid  (gx_sym_tok_valid),
       .gx_prd_tok_ready  (gx_prd_tok_ready),
       .gx_sym_tok_data   (gx_sym_tok_data),

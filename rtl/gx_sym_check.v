@@ -15,6 +15,15 @@ module gx_sym_check (
     gx_sym_res_sym,
     gx_sym_res_len,
     gx_sym_res_crc,
+    gx_sym_res_head,
+    gx_sym_res_ptr,
+    gx_sym_res_amb,
+    gx_sym_res_chk,
+    gx_sym_res_match,
+    gx_sym_peek_level,
+    gx_sym_peek_valid,
+    gx_sym_peek_entry,
+    gx_sym_start_taken,
     gx_sym_tok_valid,
     gx_prd_tok_ready,
     gx_sym_tok_data,
@@ -31,9 +40,9 @@ module gx_sym_check (
 );
 
   `include "gx_params.vh"
+  `include "gx_sym_entry.vh"
 
-  localparam GX_SYM_LEN_W = 8;
-  localparam GX_SYM_ID_W = GX_SYM_W + GX_SYM_LEN_W + 32;
+  localparam GX_SYM_ID_W = GX_SYM_EN_PTR;
   localparam GX_SYM_STK_AW = GX_DEPTH_W - 1;
   localparam GX_SYM_TOP = 4;
   localparam GX_SYM_TOP_AW = 2;
@@ -67,6 +76,15 @@ module gx_sym_check (
   input wire [GX_SYM_W-1:0] gx_sym_res_sym;
   input wire [GX_SYM_LEN_W-1:0] gx_sym_res_len;
   input wire [31:0] gx_sym_res_crc;
+  input wire [63:0] gx_sym_res_head;
+  input wire [GX_NSTORE_W-1:0] gx_sym_res_ptr;
+  input wire gx_sym_res_amb;
+  input wire gx_sym_res_chk;
+  input wire gx_sym_res_match;
+  input wire [GX_DEPTH_W-1:0] gx_sym_peek_level;
+  output wire gx_sym_peek_valid;
+  output wire [GX_SYM_ENTRY_W-1:0] gx_sym_peek_entry;
+  output wire gx_sym_start_taken;
   output wire gx_sym_tok_valid;
   input wire gx_prd_tok_ready;
   output wire [8*GX_W-1:0] gx_sym_tok_data;
@@ -87,7 +105,7 @@ module gx_sym_check (
 
   // Top of the tag stack, slot by level modulo four
   reg [GX_SYM_TOP-1:0] gx_sym_top_valid_q;
-  reg [GX_SYM_TOP*GX_SYM_ID_W-1:0] gx_sym_top_id_q;
+  reg [GX_SYM_TOP*GX_SYM_ENTRY_W-1:0] gx_sym_top_id_q;
   reg gx_sym_refill_valid_s1;
   reg gx_sym_refill_valid_s2;
   reg [GX_SYM_TOP_AW-1:0] gx_sym_refill_slot_s1;
@@ -115,8 +133,11 @@ module gx_sym_check (
   wire gx_sym_skip;
   wire gx_sym_fire;
   wire [GX_SYM_ID_W-1:0] gx_sym_id;
+  wire [GX_SYM_ENTRY_W-1:0] gx_sym_entry;
   wire [GX_SYM_TOP_AW-1:0] gx_sym_top_slot;
   wire [GX_SYM_ID_W-1:0] gx_sym_top_id;
+  wire [GX_SYM_W-1:0] gx_sym_out_sym;
+  wire [GX_DEPTH_W-1:0] gx_sym_peek_below;
   wire [GX_SYM_TOP_AW-1:0] gx_sym_push_slot;
   wire gx_sym_depth_full;
   wire gx_sym_etag_eq;
@@ -133,7 +154,7 @@ module gx_sym_check (
   wire gx_sym_refill_take;
   wire gx_sym_stk_req;
   wire [GX_SYM_STK_AW-1:0] gx_sym_stk_addr;
-  wire [GX_SYM_ID_W-1:0] gx_sym_stk_rdata;
+  wire [GX_SYM_ENTRY_W-1:0] gx_sym_stk_rdata;
 
   genvar attr_index;
 
@@ -151,13 +172,31 @@ module gx_sym_check (
   assign gx_sym_fire = gx_sym_res_valid && (gx_sym_skip || !gx_sym_oq_full);
   assign gx_sym_res_pop = gx_sym_fire;
 
-  // Compare the identity against the open element
+  // Compare the identity against the open element, or take the verdict of the collector
   assign gx_sym_id = {gx_sym_res_sym, gx_sym_res_len, gx_sym_res_crc};
+  assign gx_sym_entry = {
+    gx_sym_res_head, gx_sym_res_amb, gx_sym_res_ptr, gx_sym_id
+  };
   assign gx_sym_top_slot = gx_sym_depth_q[GX_SYM_TOP_AW-1:0];
   assign gx_sym_push_slot = gx_sym_top_slot + 1'b1;
-  assign gx_sym_top_id = gx_sym_top_id_q[gx_sym_top_slot*GX_SYM_ID_W+:GX_SYM_ID_W];
+  assign gx_sym_top_id = gx_sym_top_id_q[gx_sym_top_slot*GX_SYM_ENTRY_W+:GX_SYM_ID_W];
   assign gx_sym_depth_full = (gx_sym_depth_q == GX_DEPTH[GX_DEPTH_W-1:0]);
-  assign gx_sym_etag_eq = (gx_sym_depth_q != {GX_DEPTH_W{1'b0}}) && (gx_sym_top_id == gx_sym_id);
+  assign gx_sym_etag_eq = (gx_sym_depth_q != {GX_DEPTH_W{1'b0}}) &&
+      (gx_sym_res_chk ? gx_sym_res_match : (gx_sym_top_id == gx_sym_id));
+
+  // A checked end tag leaves with the symbol of the element it closes
+  assign gx_sym_out_sym = (gx_sym_ev_etag && gx_sym_res_chk) ?
+      gx_sym_top_id[GX_SYM_EN_SYM+:GX_SYM_W] : gx_sym_res_sym;
+
+  // Show the collector an entry that is still in the flops
+  assign gx_sym_peek_below = gx_sym_depth_q - gx_sym_peek_level;
+  assign gx_sym_peek_valid = (gx_sym_peek_level != {GX_DEPTH_W{1'b0}}) &&
+      (gx_sym_peek_level <= gx_sym_depth_q) &&
+      (gx_sym_peek_below < GX_SYM_TOP[GX_DEPTH_W-1:0]) &&
+      gx_sym_top_valid_q[gx_sym_peek_level[GX_SYM_TOP_AW-1:0]];
+  assign gx_sym_peek_entry =
+      gx_sym_top_id_q[gx_sym_peek_level[GX_SYM_TOP_AW-1:0]*GX_SYM_ENTRY_W+:GX_SYM_ENTRY_W];
+  assign gx_sym_start_taken = gx_sym_fire && gx_sym_ev_start;
 
   // Compare the attribute against every earlier one of the tag
   generate
@@ -190,14 +229,14 @@ module gx_sym_check (
 
   gx_ram_1rw #(
       .DEPTH(GX_DEPTH),
-      .WIDTH(GX_SYM_ID_W),
+      .WIDTH(GX_SYM_ENTRY_W),
       .AW   (GX_SYM_STK_AW)
   ) u_gx_sym_stack (
       .clk  (clk),
       .req  (gx_sym_stk_req),
       .we   (gx_sym_do_push),
       .addr (gx_sym_stk_addr),
-      .wdata(gx_sym_id),
+      .wdata(gx_sym_entry),
       .rdata(gx_sym_stk_rdata)
   );
 
@@ -233,9 +272,11 @@ module gx_sym_check (
     gx_sym_refill_slot_s1 <= gx_sym_top_slot;
     gx_sym_refill_slot_s2 <= gx_sym_refill_slot_s1;
     if (gx_sym_refill_take) begin
-      gx_sym_top_id_q[gx_sym_refill_slot_s2*GX_SYM_ID_W+:GX_SYM_ID_W] <= gx_sym_stk_rdata;
+      gx_sym_top_id_q[gx_sym_refill_slot_s2*GX_SYM_ENTRY_W+:GX_SYM_ENTRY_W] <= gx_sym_stk_rdata;
     end
-    if (gx_sym_do_push) gx_sym_top_id_q[gx_sym_push_slot*GX_SYM_ID_W+:GX_SYM_ID_W] <= gx_sym_id;
+    if (gx_sym_do_push) begin
+      gx_sym_top_id_q[gx_sym_push_slot*GX_SYM_ENTRY_W+:GX_SYM_ENTRY_W] <= gx_sym_entry;
+    end
   end
 
   // Collect the attribute identities of one start tag
@@ -283,7 +324,7 @@ module gx_sym_check (
       gx_sym_oq_wdata[GX_SYM_OQ_REFMASK+:GX_W] = gx_sym_res_refmask;
       gx_sym_oq_wdata[GX_SYM_OQ_NBYTES+:3] = gx_sym_res_nbytes;
       gx_sym_oq_wdata[GX_SYM_OQ_DATA+:8*GX_W] = gx_sym_res_data;
-      gx_sym_oq_wdata[GX_SYM_OQ_SYM+:GX_SYM_W] = gx_sym_res_sym;
+      gx_sym_oq_wdata[GX_SYM_OQ_SYM+:GX_SYM_W] = gx_sym_out_sym;
     end
   end
 

@@ -16,6 +16,8 @@ module gx_sym_lookup (
     gx_sym_dq_len,
     gx_sym_dq_crc,
     gx_sym_dq_start,
+    gx_sym_dq_chk,
+    gx_sym_dq_match,
     gx_sym_ring_we,
     gx_sym_ring_waddr,
     gx_sym_ring_wdata,
@@ -26,6 +28,10 @@ module gx_sym_lookup (
     gx_csr_tbl_addr,
     gx_csr_tbl_wdata,
     gx_sym_tbl_word,
+    gx_sym_front_req,
+    gx_sym_front_addr,
+    gx_sym_front_grant,
+    gx_sym_store_rdata,
     gx_sym_res_valid,
     gx_sym_res_pop,
     gx_sym_res_event,
@@ -39,6 +45,11 @@ module gx_sym_lookup (
     gx_sym_res_sym,
     gx_sym_res_len,
     gx_sym_res_crc,
+    gx_sym_res_head,
+    gx_sym_res_ptr,
+    gx_sym_res_amb,
+    gx_sym_res_chk,
+    gx_sym_res_match,
     gx_sym_lookup_idle
 );
 
@@ -66,7 +77,9 @@ module gx_sym_lookup (
   localparam GX_SYM_IT_OFF = GX_SYM_IT_STATUS + 2;
   localparam GX_SYM_IT_EVENT = GX_SYM_IT_OFF + GX_OFF_W;
   localparam GX_SYM_IT_ISNAME = GX_SYM_IT_EVENT + 4;
-  localparam GX_SYM_IT_W = GX_SYM_IT_ISNAME + 1;
+  localparam GX_SYM_IT_CHK = GX_SYM_IT_ISNAME + 1;
+  localparam GX_SYM_IT_MATCH = GX_SYM_IT_CHK + 1;
+  localparam GX_SYM_IT_W = GX_SYM_IT_MATCH + 1;
 
   // Compare queue entry: item, word count, candidate mask and candidates
   localparam GX_SYM_CQ_NW = GX_SYM_IT_W;
@@ -87,7 +100,12 @@ module gx_sym_lookup (
   localparam GX_SYM_RQ_STATUS = GX_SYM_RQ_CODE + 4;
   localparam GX_SYM_RQ_OFF = GX_SYM_RQ_STATUS + 2;
   localparam GX_SYM_RQ_EVENT = GX_SYM_RQ_OFF + GX_OFF_W;
-  localparam GX_SYM_RQ_W = GX_SYM_RQ_EVENT + 4;
+  localparam GX_SYM_RQ_HEAD = GX_SYM_RQ_EVENT + 4;
+  localparam GX_SYM_RQ_PTR = GX_SYM_RQ_HEAD + 64;
+  localparam GX_SYM_RQ_AMB = GX_SYM_RQ_PTR + GX_NSTORE_W;
+  localparam GX_SYM_RQ_CHK = GX_SYM_RQ_AMB + 1;
+  localparam GX_SYM_RQ_MATCH = GX_SYM_RQ_CHK + 1;
+  localparam GX_SYM_RQ_W = GX_SYM_RQ_MATCH + 1;
   localparam GX_SYM_RQ_DEPTH = 4;
 
   input wire clk;
@@ -106,6 +124,8 @@ module gx_sym_lookup (
   input wire [GX_SYM_LEN_W-1:0] gx_sym_dq_len;
   input wire [31:0] gx_sym_dq_crc;
   input wire [GX_SYM_RING_AW-1:0] gx_sym_dq_start;
+  input wire gx_sym_dq_chk;
+  input wire gx_sym_dq_match;
   input wire gx_sym_ring_we;
   input wire [GX_SYM_RING_AW-1:0] gx_sym_ring_waddr;
   input wire [63:0] gx_sym_ring_wdata;
@@ -116,6 +136,10 @@ module gx_sym_lookup (
   input wire [GX_SYM_TBL_AW-1:0] gx_csr_tbl_addr;
   input wire [GX_SYM_TBL_DW-1:0] gx_csr_tbl_wdata;
   output reg [GX_TBL_DATA_W-1:0] gx_sym_tbl_word;
+  input wire gx_sym_front_req;
+  input wire [GX_NSTORE_W-1:0] gx_sym_front_addr;
+  output wire gx_sym_front_grant;
+  output wire [63:0] gx_sym_store_rdata;
   output wire gx_sym_res_valid;
   input wire gx_sym_res_pop;
   output wire [3:0] gx_sym_res_event;
@@ -129,6 +153,11 @@ module gx_sym_lookup (
   output wire [GX_SYM_W-1:0] gx_sym_res_sym;
   output wire [GX_SYM_LEN_W-1:0] gx_sym_res_len;
   output wire [31:0] gx_sym_res_crc;
+  output wire [63:0] gx_sym_res_head;
+  output wire [GX_NSTORE_W-1:0] gx_sym_res_ptr;
+  output wire gx_sym_res_amb;
+  output wire gx_sym_res_chk;
+  output wire gx_sym_res_match;
   output wire gx_sym_lookup_idle;
 
   // Probe stages
@@ -140,6 +169,7 @@ module gx_sym_lookup (
   // Walker state
   reg [GX_SYM_CANDS-1:0] gx_sym_walk_done_q;
   reg [GX_SYM_NW_W-2:0] gx_sym_walk_word_q;
+  reg gx_sym_walk_first_q;
 
   // Compare stages
   reg gx_sym_cmp_valid_s3;
@@ -148,6 +178,9 @@ module gx_sym_lookup (
   reg gx_sym_cmp_last_s3;
   reg gx_sym_cmp_end_s3;
   reg [GX_NSYM_W-1:0] gx_sym_cmp_sym_s3;
+  reg [GX_NSTORE_W-1:0] gx_sym_cmp_ptr_s3;
+  reg gx_sym_cmp_amb_s3;
+  reg gx_sym_cmp_head_s3;
   reg [GX_SYM_IT_W-1:0] gx_sym_cmp_item_s3;
   reg gx_sym_cmp_valid_s4;
   reg gx_sym_cmp_read_s4;
@@ -155,16 +188,28 @@ module gx_sym_lookup (
   reg gx_sym_cmp_last_s4;
   reg gx_sym_cmp_end_s4;
   reg [GX_NSYM_W-1:0] gx_sym_cmp_sym_s4;
+  reg [GX_NSTORE_W-1:0] gx_sym_cmp_ptr_s4;
+  reg gx_sym_cmp_amb_s4;
+  reg gx_sym_cmp_head_s4;
   reg [GX_SYM_IT_W-1:0] gx_sym_cmp_item_s4;
 
   // Resolve state
   reg gx_sym_cand_eq_q;
   reg gx_sym_found_q;
   reg [GX_NSYM_W-1:0] gx_sym_found_sym_q;
+  reg [GX_NSTORE_W-1:0] gx_sym_found_ptr_q;
+  reg [63:0] gx_sym_head_q;
 
   wire [GX_SYM_IT_W-1:0] gx_sym_dq_item;
   wire gx_sym_probe_fire;
   wire gx_sym_probe_read;
+  wire gx_sym_dq_lookup;
+  wire gx_sym_pipe_empty;
+  wire gx_sym_bypass;
+  wire [GX_SYM_NW_W-1:0] gx_sym_dq_nw;
+  wire [GX_SYM_RQ_W-1:0] gx_sym_bypass_wdata;
+  wire [GX_SYM_RQ_W-1:0] gx_sym_s4_wdata;
+  wire gx_sym_walk_read;
   wire [GX_NHBKT_W-1:0] gx_sym_bucket0;
   wire [GX_NHBKT_W-1:0] gx_sym_bucket1;
   wire gx_sym_hash0_req;
@@ -177,6 +222,7 @@ module gx_sym_lookup (
   wire [2*GX_NBUCKET_W-1:0] gx_sym_hash_pair;
 
   wire gx_sym_probe_isname_s2;
+  wire gx_sym_probe_lookup_s2;
   wire [GX_SYM_LEN_W-1:0] gx_sym_probe_len_s2;
   wire [9:0] gx_sym_probe_tag_s2;
   wire [GX_SYM_CANDS-1:0] gx_sym_filter_mask;
@@ -203,7 +249,7 @@ module gx_sym_lookup (
   reg [GX_NSTORE_W-1:0] gx_sym_walk_ptr;
   wire [GX_NSTORE_W-1:0] gx_sym_store_raddr;
   wire gx_sym_store_req;
-  wire [63:0] gx_sym_store_rdata;
+  wire [63:0] gx_sym_store_rdata_raw;
   wire gx_sym_ring_re;
   wire [GX_SYM_RING_AW-1:0] gx_sym_ring_raddr;
   wire [63:0] gx_sym_ring_rdata;
@@ -216,6 +262,9 @@ module gx_sym_lookup (
   wire gx_sym_hit_s4;
   wire gx_sym_found_s4;
   wire [GX_NSYM_W-1:0] gx_sym_found_sym_s4;
+  wire [GX_NSTORE_W-1:0] gx_sym_found_ptr_s4;
+  wire [63:0] gx_sym_head_s4;
+  wire gx_sym_single_s4;
   wire [GX_SYM_W-1:0] gx_sym_result_s4;
   wire gx_sym_rq_push;
   wire [GX_SYM_RQ_W-1:0] gx_sym_rq_wdata;
@@ -227,6 +276,8 @@ module gx_sym_lookup (
   genvar entry_index;
 
   assign gx_sym_dq_item = {
+    gx_sym_dq_match,
+    gx_sym_dq_chk,
     gx_sym_dq_isname,
     gx_sym_dq_event,
     gx_sym_dq_off,
@@ -241,12 +292,19 @@ module gx_sym_lookup (
     gx_sym_dq_start
   };
 
-  // Issue the probe when the compare queue has room for it
+  // Send an item that needs no lookup past the empty stages, and probe the others
+  assign gx_sym_dq_lookup = gx_sym_dq_isname && !gx_sym_dq_chk;
+  assign gx_sym_pipe_empty = !gx_sym_probe_valid_s1 && !gx_sym_probe_valid_s2 && gx_sym_cq_empty &&
+      !gx_sym_cmp_valid_s3 && !gx_sym_cmp_valid_s4;
+  assign gx_sym_bypass = gx_sym_dq_valid && !gx_sym_dq_lookup && gx_sym_pipe_empty &&
+      (gx_sym_rq_count != GX_SYM_RQ_DEPTH[2:0]);
   assign gx_sym_probe_inflight = {2'b00, gx_sym_probe_valid_s1} + {2'b00, gx_sym_probe_valid_s2};
-  assign gx_sym_probe_fire = gx_sym_dq_valid &&
+  assign gx_sym_probe_fire = gx_sym_dq_valid && !gx_sym_bypass &&
       (gx_sym_cq_count + gx_sym_probe_inflight < GX_SYM_CQ_DEPTH[2:0]);
-  assign gx_sym_probe_read = gx_sym_probe_fire && gx_sym_dq_isname;
-  assign gx_sym_dq_pop = gx_sym_probe_fire;
+  assign gx_sym_probe_read = gx_sym_probe_fire && gx_sym_dq_lookup;
+  assign gx_sym_dq_pop = gx_sym_probe_fire || gx_sym_bypass;
+  assign gx_sym_dq_nw = {1'b0, gx_sym_dq_len[GX_SYM_LEN_W-1:3]} +
+      {{(GX_SYM_NW_W - 1) {1'b0}}, (gx_sym_dq_len[2:0] != 3'd0)};
   assign gx_sym_bucket0 = gx_sym_dq_crc[GX_NHBKT_W-1:0];
   assign gx_sym_bucket1 = gx_sym_dq_crc[2*GX_NHBKT_W-1:GX_NHBKT_W];
 
@@ -301,6 +359,7 @@ module gx_sym_lookup (
 
   // Filter the eight entries by valid, tag and length
   assign gx_sym_probe_isname_s2 = gx_sym_probe_item_s2[GX_SYM_IT_ISNAME];
+  assign gx_sym_probe_lookup_s2 = gx_sym_probe_isname_s2 && !gx_sym_probe_item_s2[GX_SYM_IT_CHK];
   assign gx_sym_probe_len_s2 = gx_sym_probe_item_s2[GX_SYM_IT_LEN+:GX_SYM_LEN_W];
   assign gx_sym_probe_tag_s2 = gx_sym_probe_item_s2[GX_SYM_IT_CRC+22+:10];
   assign gx_sym_hash_pair = {gx_sym_hash1_rdata, gx_sym_hash0_rdata};
@@ -311,7 +370,7 @@ module gx_sym_lookup (
     ) begin : g_filter
       wire [GX_NENT_W-1:0] gx_sym_entry;
       assign gx_sym_entry = gx_sym_hash_pair[entry_index*GX_NENT_W+:GX_NENT_W];
-      assign gx_sym_filter_mask[entry_index] = gx_sym_probe_isname_s2 &&
+      assign gx_sym_filter_mask[entry_index] = gx_sym_probe_lookup_s2 &&
           (gx_sym_probe_len_s2 != {GX_SYM_LEN_W{1'b0}}) && gx_sym_entry[GX_NE_VALID] &&
           (gx_sym_entry[GX_NE_TAG+:10] == gx_sym_probe_tag_s2) &&
           (gx_sym_entry[GX_NE_LEN+:GX_SYM_LEN_W] == gx_sym_probe_len_s2);
@@ -369,6 +428,11 @@ module gx_sym_lookup (
   end
 
   always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gx_sym_walk_first_q <= 1'b1;
+    else if (gx_sym_walk_fire) gx_sym_walk_first_q <= gx_sym_walk_end;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gx_sym_walk_done_q <= {GX_SYM_CANDS{1'b0}};
       gx_sym_walk_word_q <= {(GX_SYM_NW_W - 1) {1'b0}};
@@ -385,16 +449,24 @@ module gx_sym_lookup (
     end
   end
 
-  // Free the ring words once the last compare read is issued
+  // Free the ring words once the last compare read is issued, or as the item passes
   assign gx_sym_ring_freed = (gx_sym_cq_pop && gx_sym_walk_item[GX_SYM_IT_ISNAME] &&
       gx_sym_walk_nw != {GX_SYM_NW_W{1'b0}}) ? {1'b0, gx_sym_walk_nw - 1'b1} :
-      {(GX_SYM_RING_AW + 1) {1'b0}};
+      ((gx_sym_bypass && gx_sym_dq_isname && gx_sym_dq_nw != {GX_SYM_NW_W{1'b0}}) ?
+      {1'b0, gx_sym_dq_nw - 1'b1} : {(GX_SYM_RING_AW + 1) {1'b0}});
 
-  // Read the store and the buffered name
-  assign gx_sym_store_req = gx_sym_tbl_store || (gx_sym_walk_fire && gx_sym_walk_has);
+  // Read the store for the table, the walk and the collector, in that order
+  assign gx_sym_walk_read = gx_sym_walk_fire && gx_sym_walk_has;
+  assign gx_sym_front_grant = gx_sym_front_req && !gx_sym_tbl_store && !gx_sym_walk_read;
+  assign gx_sym_store_req = gx_sym_tbl_store || gx_sym_walk_read || gx_sym_front_grant;
   assign gx_sym_store_raddr = gx_sym_tbl_store ? gx_csr_tbl_addr[GX_NSTORE_W-1:0] :
-      gx_sym_walk_ptr + {{(GX_NSTORE_W - GX_SYM_NW_W + 1) {1'b0}}, gx_sym_walk_word_q};
-  assign gx_sym_ring_re = gx_sym_walk_fire && gx_sym_walk_has && !gx_sym_walk_last;
+      (gx_sym_walk_read ?
+      gx_sym_walk_ptr + {{(GX_NSTORE_W - GX_SYM_NW_W + 1) {1'b0}}, gx_sym_walk_word_q} :
+      gx_sym_front_addr);
+
+  // Read the first ring word of every looked-up name, which the tag stack keeps
+  assign gx_sym_ring_re = gx_sym_walk_fire && !gx_sym_walk_last && (gx_sym_walk_has ||
+      (gx_sym_walk_item[GX_SYM_IT_ISNAME] && !gx_sym_walk_item[GX_SYM_IT_CHK]));
   assign gx_sym_ring_raddr = gx_sym_walk_item[GX_SYM_IT_START+:GX_SYM_RING_AW] +
       {{(GX_SYM_RING_AW - GX_SYM_NW_W + 1) {1'b0}}, gx_sym_walk_word_q};
 
@@ -408,7 +480,7 @@ module gx_sym_lookup (
       .we   (gx_sym_tbl_store && gx_csr_tbl_we),
       .addr (gx_sym_store_raddr),
       .wdata(gx_csr_tbl_wdata[63:0]),
-      .rdata(gx_sym_store_rdata)
+      .rdata(gx_sym_store_rdata_raw)
   );
 
   gx_ram_1r1w #(
@@ -431,10 +503,12 @@ module gx_sym_lookup (
     case (gx_csr_tbl_sel)
       GX_TBL_NAME_HASH0: gx_sym_tbl_word[GX_NBUCKET_W-1:0] = gx_sym_hash0_rdata;
       GX_TBL_NAME_HASH1: gx_sym_tbl_word[GX_NBUCKET_W-1:0] = gx_sym_hash1_rdata;
-      GX_TBL_NAME_STORE: gx_sym_tbl_word[63:0] = gx_sym_store_rdata;
+      GX_TBL_NAME_STORE: gx_sym_tbl_word[63:0] = gx_sym_store_rdata_raw;
       default: gx_sym_tbl_word = {GX_TBL_DATA_W{1'b0}};
     endcase
   end
+
+  assign gx_sym_store_rdata = gx_sym_store_rdata_raw;
 
   // Carry the walk down the read latency
   always @(posedge clk or negedge rst_n) begin
@@ -453,12 +527,18 @@ module gx_sym_lookup (
     gx_sym_cmp_last_s3  <= gx_sym_walk_last;
     gx_sym_cmp_end_s3   <= gx_sym_walk_end;
     gx_sym_cmp_sym_s3   <= gx_sym_walk_sym;
+    gx_sym_cmp_ptr_s3   <= gx_sym_walk_ptr;
+    gx_sym_cmp_amb_s3   <= (gx_sym_cq_head[GX_SYM_CQ_MASK+:GX_SYM_CANDS] != {GX_SYM_CANDS{1'b0}});
+    gx_sym_cmp_head_s3  <= gx_sym_walk_first_q;
     gx_sym_cmp_item_s3  <= gx_sym_walk_item;
     gx_sym_cmp_read_s4  <= gx_sym_cmp_read_s3;
     gx_sym_cmp_first_s4 <= gx_sym_cmp_first_s3;
     gx_sym_cmp_last_s4  <= gx_sym_cmp_last_s3;
     gx_sym_cmp_end_s4   <= gx_sym_cmp_end_s3;
     gx_sym_cmp_sym_s4   <= gx_sym_cmp_sym_s3;
+    gx_sym_cmp_ptr_s4   <= gx_sym_cmp_ptr_s3;
+    gx_sym_cmp_amb_s4   <= gx_sym_cmp_amb_s3;
+    gx_sym_cmp_head_s4  <= gx_sym_cmp_head_s3;
     gx_sym_cmp_item_s4  <= gx_sym_cmp_item_s3;
   end
 
@@ -469,13 +549,19 @@ module gx_sym_lookup (
 
   assign gx_sym_name_word_s4 = gx_sym_cmp_last_s4 ? gx_sym_cmp_item_s4[GX_SYM_IT_WORD+:64] :
       gx_sym_ring_rdata;
-  assign gx_sym_word_eq_s4 = (((gx_sym_store_rdata ^ gx_sym_name_word_s4) &
+  assign gx_sym_word_eq_s4 = (((gx_sym_store_rdata_raw ^ gx_sym_name_word_s4) &
       gx_sym_byte_mask_s4) == 64'd0);
   assign gx_sym_cand_eq_s4 = (gx_sym_cmp_first_s4 || gx_sym_cand_eq_q) && gx_sym_word_eq_s4;
   assign gx_sym_hit_s4 = gx_sym_cmp_valid_s4 && gx_sym_cmp_read_s4 && gx_sym_cmp_last_s4 &&
       gx_sym_cand_eq_s4 && !gx_sym_found_q;
   assign gx_sym_found_s4 = gx_sym_found_q || gx_sym_hit_s4;
   assign gx_sym_found_sym_s4 = gx_sym_hit_s4 ? gx_sym_cmp_sym_s4 : gx_sym_found_sym_q;
+  assign gx_sym_found_ptr_s4 = gx_sym_hit_s4 ? gx_sym_cmp_ptr_s4 : gx_sym_found_ptr_q;
+
+  // Keep the first word of the name, from the ring or the tail
+  assign gx_sym_single_s4 = (gx_sym_cmp_item_s4[GX_SYM_IT_LEN+:GX_SYM_LEN_W] <= 8'd8);
+  assign gx_sym_head_s4 = !gx_sym_cmp_head_s4 ? gx_sym_head_q :
+      (gx_sym_single_s4 ? gx_sym_cmp_item_s4[GX_SYM_IT_WORD+:64] : gx_sym_ring_rdata);
   assign gx_sym_result_s4 = !gx_sym_cmp_item_s4[GX_SYM_IT_ISNAME] ? {GX_SYM_W{1'b0}} :
       (gx_sym_found_s4 ? {1'b0, gx_sym_found_sym_s4} : GX_SYM_UNKNOWN[GX_SYM_W-1:0]);
 
@@ -485,16 +571,26 @@ module gx_sym_lookup (
       gx_sym_cand_eq_q   <= 1'b0;
       gx_sym_found_q     <= 1'b0;
       gx_sym_found_sym_q <= {GX_NSYM_W{1'b0}};
+      gx_sym_found_ptr_q <= {GX_NSTORE_W{1'b0}};
+      gx_sym_head_q      <= 64'd0;
     end else if (gx_sym_cmp_valid_s4) begin
       if (gx_sym_cmp_read_s4) gx_sym_cand_eq_q <= gx_sym_cand_eq_s4;
       gx_sym_found_q     <= gx_sym_found_s4 && !gx_sym_cmp_end_s4;
       gx_sym_found_sym_q <= gx_sym_found_sym_s4;
+      gx_sym_found_ptr_q <= gx_sym_found_ptr_s4;
+      gx_sym_head_q      <= gx_sym_head_s4;
     end
   end
 
   // Queue the resolved item for the checks
-  assign gx_sym_rq_push = gx_sym_cmp_valid_s4 && gx_sym_cmp_end_s4;
-  assign gx_sym_rq_wdata = {
+  assign gx_sym_rq_push = (gx_sym_cmp_valid_s4 && gx_sym_cmp_end_s4) || gx_sym_bypass;
+  assign gx_sym_rq_wdata = gx_sym_bypass ? gx_sym_bypass_wdata : gx_sym_s4_wdata;
+  assign gx_sym_s4_wdata = {
+    gx_sym_cmp_item_s4[GX_SYM_IT_MATCH],
+    gx_sym_cmp_item_s4[GX_SYM_IT_CHK],
+    gx_sym_cmp_amb_s4,
+    gx_sym_found_s4 ? gx_sym_found_ptr_s4 : {GX_NSTORE_W{1'b0}},
+    gx_sym_cmp_item_s4[GX_SYM_IT_ISNAME] ? gx_sym_head_s4 : 64'd0,
     gx_sym_cmp_item_s4[GX_SYM_IT_EVENT+:4],
     gx_sym_cmp_item_s4[GX_SYM_IT_OFF+:GX_OFF_W],
     gx_sym_cmp_item_s4[GX_SYM_IT_STATUS+:2],
@@ -507,6 +603,24 @@ module gx_sym_lookup (
     gx_sym_result_s4,
     gx_sym_cmp_item_s4[GX_SYM_IT_LEN+:GX_SYM_LEN_W],
     gx_sym_cmp_item_s4[GX_SYM_IT_CRC+:32]
+  };
+  assign gx_sym_bypass_wdata = {
+    gx_sym_dq_match,
+    gx_sym_dq_chk,
+    1'b0,
+    {GX_NSTORE_W{1'b0}},
+    64'd0,
+    gx_sym_dq_event,
+    gx_sym_dq_off,
+    gx_sym_dq_status,
+    gx_sym_dq_code,
+    gx_sym_dq_isval,
+    gx_sym_dq_refmask,
+    gx_sym_dq_nbytes,
+    gx_sym_dq_isname ? {8 * GX_W{1'b0}} : gx_sym_dq_word[8*GX_W-1:0],
+    gx_sym_dq_isname ? GX_SYM_UNKNOWN[GX_SYM_W-1:0] : {GX_SYM_W{1'b0}},
+    gx_sym_dq_len,
+    gx_sym_dq_crc
   };
 
   gx_sym_fifo #(
@@ -536,6 +650,11 @@ module gx_sym_lookup (
   assign gx_sym_res_sym = gx_sym_rq_head[GX_SYM_RQ_SYM+:GX_SYM_W];
   assign gx_sym_res_len = gx_sym_rq_head[GX_SYM_RQ_LEN+:GX_SYM_LEN_W];
   assign gx_sym_res_crc = gx_sym_rq_head[GX_SYM_RQ_CRC+:32];
+  assign gx_sym_res_head = gx_sym_rq_head[GX_SYM_RQ_HEAD+:64];
+  assign gx_sym_res_ptr = gx_sym_rq_head[GX_SYM_RQ_PTR+:GX_NSTORE_W];
+  assign gx_sym_res_amb = gx_sym_rq_head[GX_SYM_RQ_AMB];
+  assign gx_sym_res_chk = gx_sym_rq_head[GX_SYM_RQ_CHK];
+  assign gx_sym_res_match = gx_sym_rq_head[GX_SYM_RQ_MATCH];
 
   assign gx_sym_lookup_idle = !gx_sym_probe_valid_s1 && !gx_sym_probe_valid_s2 &&
       gx_sym_cq_empty && !gx_sym_cmp_valid_s3 && !gx_sym_cmp_valid_s4 && gx_sym_rq_empty;

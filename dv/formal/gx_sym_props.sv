@@ -10,6 +10,8 @@ module gx_sym_props #(
     input logic               gx_sym_res_pop,
     input logic [        3:0] gx_sym_res_event,
     input logic [   ID_W-1:0] gx_sym_id,
+    input logic               gx_sym_res_chk,
+    input logic               gx_sym_res_match,
     input logic [   ID_W-1:0] gx_sym_top_id,
     input logic [DEPTH_W-1:0] gx_sym_depth_q,
     input logic               gx_sym_stk_req,
@@ -116,7 +118,8 @@ module gx_sym_props #(
       (fire && !dropped && !own_exc && model_depth != '0 &&
        (is_etag || gx_sym_res_event == EV_STAG_EMPTY)));
 
-  // Check that an end tag is compared with the identity its start tag pushed
+  // Check that an end tag is compared with the identity its start tag pushed, or takes the
+  // verdict that came with it
   etag_operand :
   assert property (@(posedge clk)
       !(fire && !dropped && is_etag && model_depth == witness_level) ||
@@ -125,7 +128,7 @@ module gx_sym_props #(
   etag_verdict :
   assert property (@(posedge clk)
       !(fire && !dropped && is_etag && model_depth == witness_level) ||
-      own_exc == (gx_sym_id != shadow_id));
+      own_exc == (gx_sym_res_chk ? !gx_sym_res_match : gx_sym_id != shadow_id));
 
   etag_at_root :
   assert property (@(posedge clk) !(fire && !dropped && is_etag && model_depth == '0) || own_exc);
@@ -173,6 +176,8 @@ bind gx_sym_check gx_sym_props #(
     .gx_sym_res_pop   (gx_sym_res_pop),
     .gx_sym_res_event (gx_sym_res_event),
     .gx_sym_id        (gx_sym_id),
+    .gx_sym_res_chk   (gx_sym_res_chk),
+    .gx_sym_res_match (gx_sym_res_match),
     .gx_sym_top_id    (gx_sym_top_id),
     .gx_sym_depth_q   (gx_sym_depth_q),
     .gx_sym_stk_req   (gx_sym_stk_req),

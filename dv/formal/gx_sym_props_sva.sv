@@ -10,6 +10,8 @@ module gx_sym_props_sva #(
     input logic               gx_sym_res_pop,
     input logic [        3:0] gx_sym_res_event,
     input logic [   ID_W-1:0] gx_sym_id,
+    input logic               gx_sym_res_chk,
+    input logic               gx_sym_res_match,
     input logic [   ID_W-1:0] gx_sym_top_id,
     input logic [DEPTH_W-1:0] gx_sym_depth_q,
     input logic               gx_sym_stk_req,
@@ -103,7 +105,8 @@ module gx_sym_props_sva #(
                    gx_sym_do_pop == (fire && !dropped && !own_exc && model_depth != '0 &&
                                      (is_etag || gx_sym_res_event == EV_STAG_EMPTY)));
 
-  // Check that an end tag is compared with the identity its start tag pushed
+  // Check that an end tag is compared with the identity its start tag pushed, or takes the
+  // verdict that came with it
   etag_operand :
   assert property (@(posedge clk) disable iff (!rst_n)
                    fire && !dropped && is_etag && model_depth != '0 |->
@@ -112,7 +115,8 @@ module gx_sym_props_sva #(
   etag_verdict :
   assert property (@(posedge clk) disable iff (!rst_n)
                    fire && !dropped && is_etag |->
-                   own_exc == (model_depth == '0 || gx_sym_id != top_shadow));
+                   own_exc == (model_depth == '0 ||
+                               (gx_sym_res_chk ? !gx_sym_res_match : gx_sym_id != top_shadow)));
 
   // Check the depth limit and that only names raise exceptions here
   depth_verdict :
@@ -140,6 +144,8 @@ bind gx_sym_check gx_sym_props_sva #(
     .gx_sym_res_pop   (gx_sym_res_pop),
     .gx_sym_res_event (gx_sym_res_event),
     .gx_sym_id        (gx_sym_id),
+    .gx_sym_res_chk   (gx_sym_res_chk),
+    .gx_sym_res_match (gx_sym_res_match),
     .gx_sym_top_id    (gx_sym_top_id),
     .gx_sym_depth_q   (gx_sym_depth_q),
     .gx_sym_stk_req   (gx_sym_stk_req),

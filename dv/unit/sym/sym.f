@@ -4,6 +4,7 @@ rtl/gx_crc32c.v
 rtl/gx_sym_fifo.v
 rtl/gx_sym_lookup.v
 rtl/gx_sym_check.v
+rtl/gx_sym_front.v
 rtl/gx_sym.v
 rtl/ram/gx_ram_1rw.v
 rtl/ram/gx_ram_1r1w.v
