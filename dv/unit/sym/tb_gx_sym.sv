@@ -1035,6 +1035,8 @@ module tb_gx_sym;
 
   // Random documents with known, unknown and colliding names and random faults
   task automatic random_docs(int docs, string what);
+    int unsigned checked = etags_checked;
+    int unsigned probed = etags_probed;
     bytes_t pool[$];
     pool = vocab;
     pool.push_back(k_pair1);
@@ -1077,6 +1079,9 @@ module tb_gx_sym;
       doc_end();
     end
     settle_and_compare(what);
+    $display("[%0t] %s: %0d end tags decided in the collector, %0d sent to the hash probe", $time,
+             what, etags_checked - checked, etags_probed - probed);
+    check(etags_checked != checked && etags_probed != probed, {what, ": both end-tag routes taken"});
   endtask
 
   // Long names behind a stalled output, so the name ring fills
@@ -1167,6 +1172,73 @@ module tb_gx_sym;
       if (end_share[0] > worst_end_share) worst_end_share = end_share[0];
     end
     settle_and_compare({"end path: ", what});
+  endtask
+
+
+  // Count the end tags that the check stage takes, by route
+  int unsigned etags_checked = 0;
+  int unsigned etags_probed = 0;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_gx_sym_check.gx_sym_fire && !u_dut.u_gx_sym_check.gx_sym_skip &&
+        u_dut.u_gx_sym_check.gx_sym_ev_etag) begin
+      if (u_dut.u_gx_sym_check.gx_sym_res_chk) etags_checked++;
+      else etags_probed++;
+    end
+  end
+
+  // Open a name, let the unit go idle so that the collector holds the open element, then
+  // close it with another name and check the route that the end tag took
+  task automatic end_check_case(bytes_t open_name, bytes_t close_name, bit want_checked,
+                                bit want_mismatch, string what);
+    int unsigned checked = etags_checked;
+    int unsigned probed = etags_probed;
+    event_rides = $urandom_range(0, 1);
+    stag(k_b1b, 0);
+    stag(open_name, 0);
+    wait_idle();
+    etag(close_name);
+    etag(k_b1b);
+    doc_end();
+    wait_idle();
+    event_rides = 0;
+    check(want_checked ? etags_checked != checked : etags_probed != probed, $sformatf(
+          "end check: %s, %s", what, want_checked ? "decided in the collector" :
+          "sent to the hash probe"));
+    expect_exc(GX_ST_MALFORMED, GX_MAL_MISMATCH, want_mismatch, {"end check: ", what});
+    settle_and_compare({"end check: ", what});
+  endtask
+
+  task automatic test_end_checks();
+    bytes_t k_nine = str_bytes("RmtInfStr");
+    bytes_t u_one = str_bytes("z");
+    end_check_case(k_short, k_short, 1, 0, "known name of 1 byte matches");
+    end_check_case(k_b1a, k_b1a, 1, 0, "known name of 4 bytes matches");
+    end_check_case(k_b1b, k_b1b, 1, 0, "known name of 8 bytes matches");
+    end_check_case(k_nine, k_nine, 1, 0, "known name of 9 bytes matches");
+    end_check_case(k_max, k_max, 1, 0, "known name of 255 bytes matches");
+    end_check_case(k_short, u_one, 1, 1, "known name of 1 byte closed by an unknown one");
+    end_check_case(k_nine, str_bytes("RmtInfStx"), 1, 1,
+                   "known name of 9 bytes closed by one differing in its last byte");
+    end_check_case(k_max, flip_last(k_max), 1, 1,
+                   "known name of 255 bytes closed by one differing in its last byte");
+    end_check_case(k_lasta, k_lastb, 1, 1, "known name closed by a known one differing at the end");
+    end_check_case(k_pair1, k_pair2, 1, 1,
+                   "known name closed by a known one of equal length and CRC-32C");
+    end_check_case(k_longp1, k_longp2, 1, 1,
+                   "known name of 230 bytes closed by a known one of equal length and CRC-32C");
+    end_check_case(k_cross, u_cross, 1, 1,
+                   "known name closed by an unknown one of equal length and CRC-32C");
+    end_check_case(k_b1a, k_b1b, 1, 1, "known name closed by a longer known one");
+    end_check_case(k_b1b, k_b1a, 1, 1, "known name closed by a shorter known one");
+    end_check_case(u_pair1, u_pair1, 1, 0, "unknown name matches");
+    end_check_case(u_pair1, u_pair2, 1, 0,
+                   "unknown name closed by an unknown one of equal length and CRC-32C");
+    end_check_case(u_one, k_short, 1, 1, "unknown name of 1 byte closed by a known one");
+    end_check_case(u_decoyed, u_decoyed, 0, 0,
+                   "unknown name that shares tag and length with an entry matches");
+    end_check_case(u_cross, k_cross, 0, 1,
+                   "unknown name closed by a known one of equal length and CRC-32C");
+    end_check_case(u_cross, u_cross, 0, 0, "unknown name with a known CRC-32C twin matches");
   endtask
 
   task automatic test_end_path();
@@ -1285,6 +1357,7 @@ module tb_gx_sym;
     out_stall_pct = 80;
     random_docs(20, "random documents, output mostly stalled");
 
+    test_end_checks();
     test_end_path();
     test_throughput(GX_W == 4 ? 2.5 : 0.9);
 
