@@ -53,7 +53,15 @@ module gx_sym_chk (
     gx_sym_check_close,
     gx_sym_top_valid_q,
     gx_sym_depth_q,
-    gx_sym_attr_count_q
+    gx_sym_attr_count_q,
+    gx_sym_bypass,
+    gx_sym_pipe_empty,
+    gx_sym_front_chk,
+    gx_sym_front_level,
+    gx_sym_front_grant,
+    gx_sym_front_arrive,
+    gx_sym_front_count,
+    gx_sym_res_chk
 );
 
   `include "gx_params.vh"
@@ -115,6 +123,14 @@ module gx_sym_chk (
   input wire [3:0] gx_sym_top_valid_q;
   input wire [GX_DEPTH_W-1:0] gx_sym_depth_q;
   input wire [5:0] gx_sym_attr_count_q;
+  input wire gx_sym_bypass;
+  input wire gx_sym_pipe_empty;
+  input wire gx_sym_front_chk;
+  input wire [GX_DEPTH_W-1:0] gx_sym_front_level;
+  input wire gx_sym_front_grant;
+  input wire gx_sym_front_arrive;
+  input wire [2:0] gx_sym_front_count;
+  input wire gx_sym_res_chk;
 
   wire in_fire = gx_lex_tok_valid && gx_sym_tok_ready;
   wire out_fire = gx_sym_tok_valid && gx_prd_tok_ready;
@@ -261,6 +277,41 @@ module gx_sym_chk (
   ))
   else $error("gx_sym_chk: credit returned without a start tag");
 
+  // Skip past the lookup only when nothing is ahead in it
+  sym_bypass_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) gx_sym_bypass |-> gx_sym_pipe_empty)
+  else $error("gx_sym_chk: item skipped the lookup stages past an earlier item");
+
+  // Read-ahead buffer of the end-tag compare
+  sym_front_buf_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) gx_sym_front_count <= 3'd4)
+  else $error("gx_sym_chk: end-tag read-ahead buffer holds more than four words");
+
+  sym_front_buf_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gx_sym_front_arrive |-> gx_sym_front_count != 3'd4)
+  else $error("gx_sym_chk: store word arrived at a full read-ahead buffer");
+
+  // Check that a decided end tag meets the level the collector compared it against
+  int unsigned front_levels[$];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      front_levels.delete();
+    end else begin
+      if (gx_sym_check_fire && gx_sym_check_close && gx_sym_res_chk) begin
+        if (front_levels.size() == 0) begin
+          $error("gx_sym_chk: decided end tag at the check stage without a decision");
+        end else begin
+          int unsigned level = front_levels.pop_front();
+          if (!gx_sym_check_skip && level != gx_sym_depth_q)
+            $error("gx_sym_chk: end tag decided against level %0d reached depth %0d", level,
+                   gx_sym_depth_q);
+        end
+      end
+      if (gx_sym_dq_push && gx_sym_front_chk) front_levels.push_back(gx_sym_front_level);
+    end
+  end
+
   // Table bus
   sym_tbl_ack_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) gx_sym_tbl_ack |=> !gx_sym_tbl_ack)
@@ -278,7 +329,8 @@ module gx_sym_chk (
 
   sym_tbl_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gx_sym_tbl_go |-> gx_sym_idle && !gx_sym_probe_fire && !gx_sym_walk_fire && !in_fire)
+      gx_sym_tbl_go |-> gx_sym_idle && !gx_sym_probe_fire && !gx_sym_walk_fire && !in_fire &&
+          !gx_sym_front_grant)
   else $error("gx_sym_chk: table access while the datapath is busy");
 
 endmodule
@@ -337,5 +389,13 @@ bind gx_sym gx_sym_chk u_gx_sym_chk (
     .gx_sym_check_close (u_gx_sym_check.gx_sym_ev_etag || u_gx_sym_check.gx_sym_ev_empty),
     .gx_sym_top_valid_q (u_gx_sym_check.gx_sym_top_valid_q),
     .gx_sym_depth_q     (u_gx_sym_check.gx_sym_depth_q),
-    .gx_sym_attr_count_q(u_gx_sym_check.gx_sym_attr_count_q)
+    .gx_sym_attr_count_q(u_gx_sym_check.gx_sym_attr_count_q),
+    .gx_sym_bypass      (u_gx_sym_lookup.gx_sym_bypass),
+    .gx_sym_pipe_empty  (u_gx_sym_lookup.gx_sym_pipe_empty),
+    .gx_sym_front_chk   (gx_sym_front_chk),
+    .gx_sym_front_level (u_gx_sym_front.gx_sym_fdepth_q),
+    .gx_sym_front_grant (gx_sym_front_grant),
+    .gx_sym_front_arrive(u_gx_sym_front.gx_sym_arrive),
+    .gx_sym_front_count (u_gx_sym_front.gx_sym_buf_count_q),
+    .gx_sym_res_chk     (u_gx_sym_check.gx_sym_res_chk)
 );
