@@ -83,7 +83,7 @@ module gx_sym_check (
   input wire gx_sym_res_match;
   input wire [GX_DEPTH_W-1:0] gx_sym_peek_level;
   output wire gx_sym_peek_valid;
-  output wire [GX_SYM_ENTRY_W-1:0] gx_sym_peek_entry;
+  output reg [GX_SYM_ENTRY_W-1:0] gx_sym_peek_entry;
   output wire gx_sym_start_taken;
   output wire gx_sym_tok_valid;
   input wire gx_prd_tok_ready;
@@ -135,7 +135,7 @@ module gx_sym_check (
   wire [GX_SYM_ID_W-1:0] gx_sym_id;
   wire [GX_SYM_ENTRY_W-1:0] gx_sym_entry;
   wire [GX_SYM_TOP_AW-1:0] gx_sym_top_slot;
-  wire [GX_SYM_ID_W-1:0] gx_sym_top_id;
+  reg [GX_SYM_ID_W-1:0] gx_sym_top_id;
   wire [GX_SYM_W-1:0] gx_sym_out_sym;
   wire [GX_DEPTH_W-1:0] gx_sym_peek_below;
   wire [GX_SYM_TOP_AW-1:0] gx_sym_push_slot;
@@ -156,6 +156,7 @@ module gx_sym_check (
   wire [GX_SYM_STK_AW-1:0] gx_sym_stk_addr;
   wire [GX_SYM_ENTRY_W-1:0] gx_sym_stk_rdata;
 
+  integer slot_index;
   genvar attr_index;
 
   // Decode the event
@@ -179,7 +180,6 @@ module gx_sym_check (
   };
   assign gx_sym_top_slot = gx_sym_depth_q[GX_SYM_TOP_AW-1:0];
   assign gx_sym_push_slot = gx_sym_top_slot + 1'b1;
-  assign gx_sym_top_id = gx_sym_top_id_q[gx_sym_top_slot*GX_SYM_ENTRY_W+:GX_SYM_ID_W];
   assign gx_sym_depth_full = (gx_sym_depth_q == GX_DEPTH[GX_DEPTH_W-1:0]);
   assign gx_sym_etag_eq = (gx_sym_depth_q != {GX_DEPTH_W{1'b0}}) &&
       (gx_sym_res_chk ? gx_sym_res_match : (gx_sym_top_id == gx_sym_id));
@@ -194,9 +194,22 @@ module gx_sym_check (
       (gx_sym_peek_level <= gx_sym_depth_q) &&
       (gx_sym_peek_below < GX_SYM_TOP[GX_DEPTH_W-1:0]) &&
       gx_sym_top_valid_q[gx_sym_peek_level[GX_SYM_TOP_AW-1:0]];
-  assign gx_sym_peek_entry =
-      gx_sym_top_id_q[gx_sym_peek_level[GX_SYM_TOP_AW-1:0]*GX_SYM_ENTRY_W+:GX_SYM_ENTRY_W];
   assign gx_sym_start_taken = gx_sym_fire && gx_sym_ev_start;
+
+  // Read the top and the peeked slot through a loop over the slots, so that no select
+  // reaches past them
+  always @* begin
+    gx_sym_top_id = {GX_SYM_ID_W{1'b0}};
+    gx_sym_peek_entry = {GX_SYM_ENTRY_W{1'b0}};
+    for (slot_index = 0; slot_index < GX_SYM_TOP; slot_index = slot_index + 1) begin
+      if ({30'd0, gx_sym_top_slot} == slot_index) begin
+        gx_sym_top_id = gx_sym_top_id_q[slot_index*GX_SYM_ENTRY_W+:GX_SYM_ID_W];
+      end
+      if ({30'd0, gx_sym_peek_level[GX_SYM_TOP_AW-1:0]} == slot_index) begin
+        gx_sym_peek_entry = gx_sym_top_id_q[slot_index*GX_SYM_ENTRY_W+:GX_SYM_ENTRY_W];
+      end
+    end
+  end
 
   // Compare the attribute against every earlier one of the tag
   generate

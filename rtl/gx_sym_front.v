@@ -124,6 +124,7 @@ module gx_sym_front (
   wire [63:0] gx_sym_tail_mask;
   wire gx_sym_tail_eq;
   wire gx_sym_live_end;
+  wire gx_sym_len_eq;
 
   // Decode the event taken this cycle
   assign gx_sym_ev_fire = gx_sym_tok_fire && (gx_sym_in_event != GX_EV_NONE);
@@ -164,7 +165,15 @@ module gx_sym_front (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gx_sym_armed_q      <= 1'b0;
+      gx_sym_armed_q <= 1'b0;
+    end else if (gx_sym_flush) begin
+      gx_sym_armed_q <= gx_sym_arm;
+    end
+  end
+
+  // Copy only a valid entry, so that no unwritten flop of the stack reaches the queue
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       gx_sym_open_known_q <= 1'b0;
       gx_sym_open_amb_q   <= 1'b0;
       gx_sym_open_len_q   <= {GX_SYM_LEN_W{1'b0}};
@@ -172,8 +181,7 @@ module gx_sym_front (
       gx_sym_open_head_q  <= 64'd0;
       gx_sym_open_ptr_q   <= {GX_NSTORE_W{1'b0}};
       gx_sym_open_nw_q    <= {GX_SYM_NW_W{1'b0}};
-    end else if (gx_sym_flush) begin
-      gx_sym_armed_q      <= gx_sym_arm;
+    end else if (gx_sym_arm) begin
       gx_sym_open_known_q <= gx_sym_peek_entry[GX_SYM_EN_SYM+:GX_SYM_W] !=
           GX_SYM_UNKNOWN[GX_SYM_W-1:0];
       gx_sym_open_amb_q   <= gx_sym_peek_entry[GX_SYM_EN_AMB];
@@ -213,10 +221,10 @@ module gx_sym_front (
   assign gx_sym_avail0 = (gx_sym_buf_count_q != 0) || gx_sym_rd_s2;
   assign gx_sym_avail1 = (gx_sym_buf_count_q > 1) ||
       ((gx_sym_buf_count_q == 1) && gx_sym_rd_s2);
-  assign gx_sym_ref0 = (gx_sym_buf_count_q != 0) ? gx_sym_buf_q[gx_sym_buf_rptr_q*64+:64] :
-      gx_sym_store_rdata;
-  assign gx_sym_ref1 = (gx_sym_buf_count_q > 1) ? gx_sym_buf_q[gx_sym_buf_next*64+:64] :
-      gx_sym_store_rdata;
+  assign gx_sym_ref0 = (gx_sym_buf_count_q == 0 && gx_sym_rd_s2) ? gx_sym_store_rdata :
+      gx_sym_buf_q[gx_sym_buf_rptr_q*64+:64];
+  assign gx_sym_ref1 = (gx_sym_buf_count_q == 1 && gx_sym_rd_s2) ? gx_sym_store_rdata :
+      gx_sym_buf_q[gx_sym_buf_next*64+:64];
 
   // Compare a word that the collector completes against its store word
   assign gx_sym_spill_now = gx_sym_tok_fire && gx_sym_in_namebytes && gx_sym_spill;
@@ -284,13 +292,14 @@ module gx_sym_front (
   // Decide the end tag here when the answer needs no lookup. An unknown open element that
   // shares tag and length with a table entry could be closed by that known name, so its end
   // tag goes to the hash probe.
-  assign gx_sym_front_len_eq = (gx_sym_len_sum == gx_sym_open_len_q);
-  assign gx_sym_front_known = gx_sym_open_known_q;
+  assign gx_sym_len_eq = (gx_sym_len_sum == gx_sym_open_len_q);
+  assign gx_sym_front_chk = gx_sym_end_now && (gx_sym_in_event == GX_EV_ETAG) &&
+      gx_sym_armed_q && (!gx_sym_len_eq ||
+      (gx_sym_open_known_q ? gx_sym_live_end : !gx_sym_open_amb_q));
+  assign gx_sym_front_len_eq = gx_sym_front_chk && gx_sym_len_eq;
+  assign gx_sym_front_known = gx_sym_front_chk && gx_sym_open_known_q;
   assign gx_sym_front_bytes_ok = gx_sym_front_len_eq && gx_sym_eq_q &&
       (!gx_sym_spill_need || gx_sym_spill_eq) && (!gx_sym_tail_need || gx_sym_tail_eq);
-  assign gx_sym_front_crc = gx_sym_open_crc_q;
-  assign gx_sym_front_chk = gx_sym_end_now && (gx_sym_in_event == GX_EV_ETAG) &&
-      gx_sym_armed_q && (!gx_sym_front_len_eq ||
-      (gx_sym_open_known_q ? gx_sym_live_end : !gx_sym_open_amb_q));
+  assign gx_sym_front_crc = gx_sym_front_chk ? gx_sym_open_crc_q : 32'd0;
 
 endmodule

@@ -265,6 +265,7 @@ module gx_sym_lookup (
   wire [GX_NSTORE_W-1:0] gx_sym_found_ptr_s4;
   wire [63:0] gx_sym_head_s4;
   wire gx_sym_single_s4;
+  wire gx_sym_cmp_lookup_s4;
   wire [GX_SYM_W-1:0] gx_sym_result_s4;
   wire gx_sym_rq_push;
   wire [GX_SYM_RQ_W-1:0] gx_sym_rq_wdata;
@@ -560,6 +561,8 @@ module gx_sym_lookup (
 
   // Keep the first word of the name, from the ring or the tail
   assign gx_sym_single_s4 = (gx_sym_cmp_item_s4[GX_SYM_IT_LEN+:GX_SYM_LEN_W] <= 8'd8);
+  assign gx_sym_cmp_lookup_s4 = gx_sym_cmp_item_s4[GX_SYM_IT_ISNAME] &&
+      !gx_sym_cmp_item_s4[GX_SYM_IT_CHK];
   assign gx_sym_head_s4 = !gx_sym_cmp_head_s4 ? gx_sym_head_q :
       (gx_sym_single_s4 ? gx_sym_cmp_item_s4[GX_SYM_IT_WORD+:64] : gx_sym_ring_rdata);
   assign gx_sym_result_s4 = !gx_sym_cmp_item_s4[GX_SYM_IT_ISNAME] ? {GX_SYM_W{1'b0}} :
@@ -578,7 +581,7 @@ module gx_sym_lookup (
       gx_sym_found_q     <= gx_sym_found_s4 && !gx_sym_cmp_end_s4;
       gx_sym_found_sym_q <= gx_sym_found_sym_s4;
       gx_sym_found_ptr_q <= gx_sym_found_ptr_s4;
-      gx_sym_head_q      <= gx_sym_head_s4;
+      if (gx_sym_cmp_lookup_s4) gx_sym_head_q <= gx_sym_head_s4;
     end
   end
 
@@ -588,9 +591,9 @@ module gx_sym_lookup (
   assign gx_sym_s4_wdata = {
     gx_sym_cmp_item_s4[GX_SYM_IT_MATCH],
     gx_sym_cmp_item_s4[GX_SYM_IT_CHK],
-    gx_sym_cmp_amb_s4,
+    gx_sym_cmp_lookup_s4 && gx_sym_cmp_amb_s4,
     gx_sym_found_s4 ? gx_sym_found_ptr_s4 : {GX_NSTORE_W{1'b0}},
-    gx_sym_cmp_item_s4[GX_SYM_IT_ISNAME] ? gx_sym_head_s4 : 64'd0,
+    gx_sym_cmp_lookup_s4 ? gx_sym_head_s4 : 64'd0,
     gx_sym_cmp_item_s4[GX_SYM_IT_EVENT+:4],
     gx_sym_cmp_item_s4[GX_SYM_IT_OFF+:GX_OFF_W],
     gx_sym_cmp_item_s4[GX_SYM_IT_STATUS+:2],
