@@ -66,6 +66,7 @@ module gx_sym_front (
   // Stack as the check stage will see it once the queued items pass
   reg [GX_DEPTH_W-1:0] gx_sym_fdepth_q;
   reg [GX_SYM_PEND_W-1:0] gx_sym_pending_q;
+  reg [GX_DEPTH_W-1:0] gx_sym_fresh_q;
 
   // Open element under compare
   reg gx_sym_armed_q;
@@ -96,6 +97,9 @@ module gx_sym_front (
   wire gx_sym_ev_restart;
   wire gx_sym_retarget;
   wire [GX_DEPTH_W-1:0] gx_sym_fdepth_next;
+  wire [GX_SYM_PEND_W-1:0] gx_sym_pending_next;
+  wire [GX_DEPTH_W-1:0] gx_sym_push_level;
+  wire [GX_DEPTH_W-1:0] gx_sym_fresh_next;
   wire gx_sym_arm;
   wire gx_sym_flush;
   wire [GX_SYM_LEN_W-1:0] gx_sym_peek_len;
@@ -145,21 +149,33 @@ module gx_sym_front (
       ((gx_sym_ev_pop && gx_sym_fdepth_q != {GX_DEPTH_W{1'b0}}) ? gx_sym_fdepth_q - 1'b1 :
       gx_sym_fdepth_q));
 
+  // Count the start tags between here and the check stage, and keep the lowest level that
+  // one of them will push. It only falls until they have all passed.
+  assign gx_sym_pending_next = gx_sym_pending_q +
+      {{(GX_SYM_PEND_W - 1) {1'b0}}, gx_sym_ev_start} -
+      {{(GX_SYM_PEND_W - 1) {1'b0}}, gx_sym_start_taken};
+  assign gx_sym_push_level = gx_sym_fdepth_q + 1'b1;
+  assign gx_sym_fresh_next = (gx_sym_pending_next == {GX_SYM_PEND_W{1'b0}}) ?
+      {GX_DEPTH_W{1'b1}} : ((gx_sym_ev_start && gx_sym_push_level < gx_sym_fresh_q) ?
+      gx_sym_push_level : gx_sym_fresh_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gx_sym_fdepth_q  <= {GX_DEPTH_W{1'b0}};
       gx_sym_pending_q <= {GX_SYM_PEND_W{1'b0}};
+      gx_sym_fresh_q   <= {GX_DEPTH_W{1'b1}};
     end else begin
       gx_sym_fdepth_q  <= gx_sym_fdepth_next;
-      gx_sym_pending_q <= gx_sym_pending_q + {{(GX_SYM_PEND_W - 1) {1'b0}}, gx_sym_ev_start} -
-          {{(GX_SYM_PEND_W - 1) {1'b0}}, gx_sym_start_taken};
+      gx_sym_pending_q <= gx_sym_pending_next;
+      gx_sym_fresh_q   <= gx_sym_fresh_next;
     end
   end
 
-  // Take the open element from the check stage's flops once no start tag is in flight
+  // Take the open element from the check stage's flops when no start tag in flight will
+  // push its level or one below it
   assign gx_sym_peek_level = gx_sym_fdepth_next;
   assign gx_sym_arm = (!gx_sym_armed_q || gx_sym_retarget) && !gx_sym_ev_start &&
-      (gx_sym_pending_q == {GX_SYM_PEND_W{1'b0}}) && gx_sym_peek_valid;
+      (gx_sym_fdepth_next < gx_sym_fresh_next) && gx_sym_peek_valid;
   assign gx_sym_flush = gx_sym_retarget || gx_sym_arm;
   assign gx_sym_peek_len = gx_sym_peek_entry[GX_SYM_EN_LEN+:GX_SYM_LEN_W];
 

@@ -206,6 +206,9 @@ module gx_sym_lookup (
   wire gx_sym_dq_lookup;
   wire gx_sym_pipe_empty;
   wire gx_sym_bypass;
+  wire gx_sym_skip_probe;
+  wire gx_sym_cq_push;
+  wire [GX_SYM_CQ_W-1:0] gx_sym_skip_wdata;
   wire [GX_SYM_NW_W-1:0] gx_sym_dq_nw;
   wire [GX_SYM_RQ_W-1:0] gx_sym_bypass_wdata;
   wire [GX_SYM_RQ_W-1:0] gx_sym_s4_wdata;
@@ -300,10 +303,13 @@ module gx_sym_lookup (
   assign gx_sym_bypass = gx_sym_dq_valid && !gx_sym_dq_lookup && gx_sym_pipe_empty &&
       (gx_sym_rq_count != GX_SYM_RQ_DEPTH[2:0]);
   assign gx_sym_probe_inflight = {2'b00, gx_sym_probe_valid_s1} + {2'b00, gx_sym_probe_valid_s2};
-  assign gx_sym_probe_fire = gx_sym_dq_valid && !gx_sym_bypass &&
+  assign gx_sym_skip_probe = gx_sym_dq_valid && !gx_sym_dq_lookup && !gx_sym_bypass &&
+      !gx_sym_probe_valid_s1 && !gx_sym_probe_valid_s2 &&
+      (gx_sym_cq_count != GX_SYM_CQ_DEPTH[2:0]);
+  assign gx_sym_probe_fire = gx_sym_dq_valid && !gx_sym_bypass && !gx_sym_skip_probe &&
       (gx_sym_cq_count + gx_sym_probe_inflight < GX_SYM_CQ_DEPTH[2:0]);
   assign gx_sym_probe_read = gx_sym_probe_fire && gx_sym_dq_lookup;
-  assign gx_sym_dq_pop = gx_sym_probe_fire || gx_sym_bypass;
+  assign gx_sym_dq_pop = gx_sym_probe_fire || gx_sym_bypass || gx_sym_skip_probe;
   assign gx_sym_dq_nw = {1'b0, gx_sym_dq_len[GX_SYM_LEN_W-1:3]} +
       {{(GX_SYM_NW_W - 1) {1'b0}}, (gx_sym_dq_len[2:0] != 3'd0)};
   assign gx_sym_bucket0 = gx_sym_dq_crc[GX_NHBKT_W-1:0];
@@ -382,8 +388,14 @@ module gx_sym_lookup (
 
   assign gx_sym_filter_nw = {1'b0, gx_sym_probe_len_s2[GX_SYM_LEN_W-1:3]} +
       {{(GX_SYM_NW_W - 1) {1'b0}}, (gx_sym_probe_len_s2[2:0] != 3'd0)};
-  assign gx_sym_cq_wdata = {
+  assign gx_sym_cq_wdata = gx_sym_skip_probe ? gx_sym_skip_wdata : {
     gx_sym_filter_cands, gx_sym_filter_mask, gx_sym_filter_nw, gx_sym_probe_item_s2
+  };
+
+  // Queue an item that needs no probe behind the walk when no probe is in flight
+  assign gx_sym_cq_push = gx_sym_probe_valid_s2 || gx_sym_skip_probe;
+  assign gx_sym_skip_wdata = {
+    {(GX_SYM_CANDS * GX_SYM_CAND_W) {1'b0}}, {GX_SYM_CANDS{1'b0}}, gx_sym_dq_nw, gx_sym_dq_item
   };
 
   gx_sym_fifo #(
@@ -393,7 +405,7 @@ module gx_sym_lookup (
   ) u_gx_sym_cq (
       .clk(clk),
       .rst_n(rst_n),
-      .gx_sym_fifo_push(gx_sym_probe_valid_s2),
+      .gx_sym_fifo_push(gx_sym_cq_push),
       .gx_sym_fifo_wdata(gx_sym_cq_wdata),
       .gx_sym_fifo_pop(gx_sym_cq_pop),
       .gx_sym_fifo_rdata(gx_sym_cq_head),

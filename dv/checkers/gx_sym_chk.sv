@@ -374,7 +374,7 @@ bind gx_sym gx_sym_chk u_gx_sym_chk (
     .gx_sym_dq_count    (gx_sym_dq_count),
     .gx_sym_probe_fire  (u_gx_sym_lookup.gx_sym_probe_fire),
     .gx_sym_walk_fire   (u_gx_sym_lookup.gx_sym_walk_fire),
-    .gx_sym_cq_push     (u_gx_sym_lookup.gx_sym_probe_valid_s2),
+    .gx_sym_cq_push     (u_gx_sym_lookup.gx_sym_cq_push),
     .gx_sym_cq_pop      (u_gx_sym_lookup.gx_sym_cq_pop),
     .gx_sym_cq_count    (u_gx_sym_lookup.gx_sym_cq_count),
     .gx_sym_rq_push     (u_gx_sym_lookup.gx_sym_rq_push),
