@@ -1145,12 +1145,13 @@ module tb_gx_sym;
   // Open elements, let the unit go idle, then close them back to back and end the document.
   // Each end tag's share runs from the handshake of the token with its last name byte and
   // its event to the handshake of the end tag leaving the unit.
-  task automatic end_path_case(bytes_t names[$], string what);
+  task automatic end_path_case(bytes_t names[$], string what, int leaf = 0);
     int unsigned etag_worst = 0;
     int unsigned etag_sum = 0;
     event_rides = 1;
-    foreach (names[i]) stag(names[i], 0);
+    for (int i = 0; i < names.size() - leaf; i++) stag(names[i], 0);
     wait_idle();
+    for (int i = names.size() - leaf; i < names.size(); i++) stag(names[i], 0);
     etag_in_cycles.delete();
     end_in_cycles.delete();
     etag_share.delete();
@@ -1255,6 +1256,8 @@ module tb_gx_sym;
     end_path_case({k_b1b, u_nine, u_eight}, "unknown names of 9 and 8 bytes");
     end_path_case({k_b1b, k_lasta, k_b1a, k_short, k_long, k_nine, k_pair1},
                   "seven known levels back to back");
+    end_path_case({k_b1b, k_lasta, k_b1a, k_nine, k_short}, "a leaf opened just before the end",
+                  1);
     $display("[%0t] end path: worst end tag %0d cycles, worst document end %0d cycles", $time,
              worst_etag_share, worst_end_share);
   endtask
