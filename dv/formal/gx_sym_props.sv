@@ -2,7 +2,8 @@
 module gx_sym_props #(
     parameter int DEPTH   = 64,
     parameter int DEPTH_W = 7,
-    parameter int ID_W    = 51
+    parameter int ID_W    = 51,
+    parameter int ENTRY_W = 127
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -13,6 +14,10 @@ module gx_sym_props #(
     input logic               gx_sym_res_chk,
     input logic               gx_sym_res_match,
     input logic [   ID_W-1:0] gx_sym_top_id,
+    input logic [ENTRY_W-1:0] gx_sym_entry,
+    input logic [DEPTH_W-1:0] gx_sym_peek_level,
+    input logic               gx_sym_peek_valid,
+    input logic [ENTRY_W-1:0] gx_sym_peek_entry,
     input logic [DEPTH_W-1:0] gx_sym_depth_q,
     input logic               gx_sym_stk_req,
     input logic               gx_sym_stk_we,
@@ -61,6 +66,7 @@ module gx_sym_props #(
   logic               model_drop = 1'b0;
   logic [DEPTH_W-1:0] model_depth = '0;
   logic [   ID_W-1:0] shadow_id;
+  logic [ENTRY_W-1:0] shadow_entry;
   logic               dropped;
   logic               restart;
   logic               credit_due = 1'b0;
@@ -80,8 +86,10 @@ module gx_sym_props #(
       if (is_etag || (gx_sym_res_event == EV_STAG_EMPTY && model_depth != '0))
         model_depth <= model_depth - 1'b1;
     end
-    if (fire && !dropped && is_start && model_depth + 1'b1 == witness_level)
+    if (fire && !dropped && is_start && model_depth + 1'b1 == witness_level) begin
       shadow_id <= gx_sym_id;
+      shadow_entry <= gx_sym_entry;
+    end
     credit_due <= fire && is_start && (dropped || model_depth == FULL);
     restarted  <= restart;
   end
@@ -130,6 +138,12 @@ module gx_sym_props #(
       !(fire && !dropped && is_etag && model_depth == witness_level) ||
       own_exc == (gx_sym_res_chk ? !gx_sym_res_match : gx_sym_id != shadow_id));
 
+  // Check that the collector is shown the entry its start tag pushed
+  peek_operand :
+  assert property (@(posedge clk)
+      !(rst_n && gx_sym_peek_valid && gx_sym_peek_level == witness_level) ||
+      gx_sym_peek_entry == shadow_entry);
+
   etag_at_root :
   assert property (@(posedge clk) !(fire && !dropped && is_etag && model_depth == '0) || own_exc);
 
@@ -160,6 +174,10 @@ module gx_sym_props #(
       fire && !dropped && is_etag && model_depth == DEPTH_W'(1) && witness_level == DEPTH_W'(1) &&
       !own_exc && reached_five);
 
+  etag_checked :
+  cover property (@(posedge clk)
+      fire && !dropped && is_etag && gx_sym_res_chk && !own_exc && model_depth == DEPTH_W'(2));
+
   end_after_exc :
   cover property (@(posedge clk) fire && model_drop && gx_sym_res_event == EV_DOC_END);
 
@@ -168,7 +186,8 @@ endmodule
 bind gx_sym_check gx_sym_props #(
     .DEPTH  (GX_DEPTH),
     .DEPTH_W(GX_DEPTH_W),
-    .ID_W   (GX_SYM_ID_W)
+    .ID_W   (GX_SYM_ID_W),
+    .ENTRY_W(GX_SYM_ENTRY_W)
 ) u_gx_sym_props (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -179,6 +198,10 @@ bind gx_sym_check gx_sym_props #(
     .gx_sym_res_chk   (gx_sym_res_chk),
     .gx_sym_res_match (gx_sym_res_match),
     .gx_sym_top_id    (gx_sym_top_id),
+    .gx_sym_entry     (gx_sym_entry),
+    .gx_sym_peek_level(gx_sym_peek_level),
+    .gx_sym_peek_valid(gx_sym_peek_valid),
+    .gx_sym_peek_entry(gx_sym_peek_entry),
     .gx_sym_depth_q   (gx_sym_depth_q),
     .gx_sym_stk_req   (gx_sym_stk_req),
     .gx_sym_stk_we    (gx_sym_do_push),

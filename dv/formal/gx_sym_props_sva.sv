@@ -2,7 +2,8 @@
 module gx_sym_props_sva #(
     parameter int DEPTH   = 64,
     parameter int DEPTH_W = 7,
-    parameter int ID_W    = 51
+    parameter int ID_W    = 51,
+    parameter int ENTRY_W = 127
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -13,6 +14,10 @@ module gx_sym_props_sva #(
     input logic               gx_sym_res_chk,
     input logic               gx_sym_res_match,
     input logic [   ID_W-1:0] gx_sym_top_id,
+    input logic [ENTRY_W-1:0] gx_sym_entry,
+    input logic [DEPTH_W-1:0] gx_sym_peek_level,
+    input logic               gx_sym_peek_valid,
+    input logic [ENTRY_W-1:0] gx_sym_peek_entry,
     input logic [DEPTH_W-1:0] gx_sym_depth_q,
     input logic               gx_sym_stk_req,
     input logic               gx_sym_stk_we,
@@ -42,6 +47,7 @@ module gx_sym_props_sva #(
   logic               model_drop;
   logic [DEPTH_W-1:0] model_depth;
   logic [   ID_W-1:0] shadow_id   [1:DEPTH];
+  logic [ENTRY_W-1:0] shadow_entry[1:DEPTH];
   logic               credit_due;
   logic               restarted;
   wire                dropped = model_drop && gx_sym_res_event != EV_DOC_END;
@@ -64,6 +70,7 @@ module gx_sym_props_sva #(
         if (is_start) begin
           model_depth <= model_depth + 1'b1;
           shadow_id[model_depth+1'b1] <= gx_sym_id;
+          shadow_entry[model_depth+1'b1] <= gx_sym_entry;
         end
         if (is_etag || (gx_sym_res_event == EV_STAG_EMPTY && model_depth != '0))
           model_depth <= model_depth - 1'b1;
@@ -118,6 +125,13 @@ module gx_sym_props_sva #(
                    own_exc == (model_depth == '0 ||
                                (gx_sym_res_chk ? !gx_sym_res_match : gx_sym_id != top_shadow)));
 
+  // Check that the collector is shown the entry its start tag pushed
+  peek_operand :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gx_sym_peek_valid |-> gx_sym_peek_level != '0 &&
+                   gx_sym_peek_level <= model_depth &&
+                   gx_sym_peek_entry == shadow_entry[gx_sym_peek_level]);
+
   // Check the depth limit and that only names raise exceptions here
   depth_verdict :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -136,7 +150,8 @@ endmodule
 bind gx_sym_check gx_sym_props_sva #(
     .DEPTH  (GX_DEPTH),
     .DEPTH_W(GX_DEPTH_W),
-    .ID_W   (GX_SYM_ID_W)
+    .ID_W   (GX_SYM_ID_W),
+    .ENTRY_W(GX_SYM_ENTRY_W)
 ) u_gx_sym_props_sva (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -147,6 +162,10 @@ bind gx_sym_check gx_sym_props_sva #(
     .gx_sym_res_chk   (gx_sym_res_chk),
     .gx_sym_res_match (gx_sym_res_match),
     .gx_sym_top_id    (gx_sym_top_id),
+    .gx_sym_entry     (gx_sym_entry),
+    .gx_sym_peek_level(gx_sym_peek_level),
+    .gx_sym_peek_valid(gx_sym_peek_valid),
+    .gx_sym_peek_entry(gx_sym_peek_entry),
     .gx_sym_depth_q   (gx_sym_depth_q),
     .gx_sym_stk_req   (gx_sym_stk_req),
     .gx_sym_stk_we    (gx_sym_do_push),
