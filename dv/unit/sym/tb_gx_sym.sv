@@ -367,6 +367,25 @@ module tb_gx_sym;
 
   always @(posedge clk) if (rst_n && gx_sym_credit_ret) credits++;
 
+  // Time end tags and document ends from the input handshake of their event token to the
+  // output handshake of the item
+  longint unsigned etag_in_cycles[$];
+  longint unsigned end_in_cycles[$];
+  int unsigned etag_share[$];
+  int unsigned end_share[$];
+  always @(posedge clk) begin
+    if (rst_n && gx_lex_tok_valid && gx_sym_tok_ready) begin
+      if (gx_lex_tok_event == GX_EV_ETAG) etag_in_cycles.push_back(cycle);
+      if (gx_lex_tok_event == GX_EV_DOC_END) end_in_cycles.push_back(cycle);
+    end
+    if (rst_n && gx_sym_tok_valid && gx_prd_tok_ready) begin
+      if (gx_sym_tok_event == GX_EV_ETAG && etag_in_cycles.size() != 0)
+        etag_share.push_back(int'(cycle - etag_in_cycles.pop_front()));
+      if (gx_sym_tok_event == GX_EV_DOC_END && end_in_cycles.size() != 0)
+        end_share.push_back(int'(cycle - end_in_cycles.pop_front()));
+    end
+  end
+
   // End a run that stops making progress: no token in or out and no table ack for a long time
   localparam int WATCHDOG_CYCLES = 20000;
   int stalled = 0;
@@ -547,11 +566,13 @@ module tb_gx_sym;
   endfunction
 
   // Split bytes into chunks of 1 to GX_W; the event rides on the last chunk or follows alone
+  bit event_rides = 0;
+
   function automatic void send_bytes(bytes_t b, bit isval, int unsigned ev);
     int i = 0;
-    bit alone = $urandom_range(0, 3) == 0;
+    bit alone = !event_rides && $urandom_range(0, 3) == 0;
     while (i < b.size()) begin
-      int   n = $urandom_range(1, GX_W);
+      int   n = event_rides ? GX_W : $urandom_range(1, GX_W);
       tok_t t = blank(GX_EV_NONE);
       if (n > b.size() - i) n = b.size() - i;
       for (int k = 0; k < n; k++) t.data[8*k+:8] = b[i+k];
@@ -742,6 +763,7 @@ module tb_gx_sym;
     void'(add_name(k_cross));
     void'(add_name(k_longp1));
     void'(add_name(k_longp2));
+    void'(add_name(str_bytes("RmtInfStr")));
     foreach (vocab[i]) if (!known.exists(key_of(vocab[i]))) void'(add_name(vocab[i]));
     next_sym = GX_SYMS - 1;
     void'(add_name(str_bytes("TopSymbol")));
@@ -1013,6 +1035,8 @@ module tb_gx_sym;
 
   // Random documents with known, unknown and colliding names and random faults
   task automatic random_docs(int docs, string what);
+    int unsigned checked = etags_checked;
+    int unsigned probed = etags_probed;
     bytes_t pool[$];
     pool = vocab;
     pool.push_back(k_pair1);
@@ -1055,6 +1079,9 @@ module tb_gx_sym;
       doc_end();
     end
     settle_and_compare(what);
+    $display("[%0t] %s: %0d end tags decided in the collector, %0d sent to the hash probe", $time,
+             what, etags_checked - checked, etags_probed - probed);
+    check(etags_checked != checked && etags_probed != probed, {what, ": both end-tag routes taken"});
   endtask
 
   // Long names behind a stalled output, so the name ring fills
@@ -1098,6 +1125,141 @@ module tb_gx_sym;
     while (open.size() != 0) etag(open.pop_back());
     doc_end();
     settle_and_compare("tag stack: random walk to the depth limit, back to back");
+  endtask
+
+
+  // Wait until every token sent so far has left and the unit is idle
+  task automatic wait_idle();
+    int guard = 0;
+    while ((in_q.size() != 0 || gx_lex_tok_valid || !gx_sym_idle || out_q.size() < exp_q.size())
+           && guard < 100000) begin
+      @(posedge clk);
+      guard++;
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  int unsigned worst_etag_share = 0;
+  int unsigned worst_end_share = 0;
+
+  // Open elements, let the unit go idle, then close them back to back and end the document.
+  // Each end tag's share runs from the handshake of the token with its last name byte and
+  // its event to the handshake of the end tag leaving the unit.
+  task automatic end_path_case(bytes_t names[$], string what, int leaf = 0);
+    int unsigned etag_worst = 0;
+    int unsigned etag_sum = 0;
+    event_rides = 1;
+    for (int i = 0; i < names.size() - leaf; i++) stag(names[i], 0);
+    wait_idle();
+    for (int i = names.size() - leaf; i < names.size(); i++) stag(names[i], 0);
+    etag_in_cycles.delete();
+    end_in_cycles.delete();
+    etag_share.delete();
+    end_share.delete();
+    for (int i = names.size() - 1; i >= 0; i--) etag(names[i]);
+    doc_end();
+    wait_idle();
+    event_rides = 0;
+    foreach (etag_share[i]) begin
+      etag_sum += etag_share[i];
+      if (etag_share[i] > etag_worst) etag_worst = etag_share[i];
+    end
+    check(etag_share.size() == names.size() && end_share.size() == 1, $sformatf(
+          "end path: %s, every end tag and the document end timed", what));
+    if (etag_share.size() != 0 && end_share.size() != 0) begin
+      $display("[%0t] end path: %s: end tags %0d to %0d cycles (last %0d), document end %0d",
+               $time, what, etag_share.min()[0], etag_worst, etag_share[$], end_share[0]);
+      if (etag_worst > worst_etag_share) worst_etag_share = etag_worst;
+      if (end_share[0] > worst_end_share) worst_end_share = end_share[0];
+    end
+    settle_and_compare({"end path: ", what});
+  endtask
+
+
+  // Count the end tags that the check stage takes, by route
+  int unsigned etags_checked = 0;
+  int unsigned etags_probed = 0;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_gx_sym_check.gx_sym_fire && !u_dut.u_gx_sym_check.gx_sym_skip &&
+        u_dut.u_gx_sym_check.gx_sym_ev_etag) begin
+      if (u_dut.u_gx_sym_check.gx_sym_res_chk) etags_checked++;
+      else etags_probed++;
+    end
+  end
+
+  // Open a name, let the unit go idle so that the collector holds the open element, then
+  // close it with another name and check the route that the end tag took
+  task automatic end_check_case(bytes_t open_name, bytes_t close_name, bit want_checked,
+                                bit want_mismatch, string what);
+    int unsigned checked = etags_checked;
+    int unsigned probed = etags_probed;
+    event_rides = $urandom_range(0, 1);
+    stag(k_b1b, 0);
+    stag(open_name, 0);
+    wait_idle();
+    etag(close_name);
+    etag(k_b1b);
+    doc_end();
+    wait_idle();
+    event_rides = 0;
+    check(want_checked ? etags_checked != checked : etags_probed != probed, $sformatf(
+          "end check: %s, %s", what, want_checked ? "decided in the collector" :
+          "sent to the hash probe"));
+    expect_exc(GX_ST_MALFORMED, GX_MAL_MISMATCH, want_mismatch, {"end check: ", what});
+    settle_and_compare({"end check: ", what});
+  endtask
+
+  task automatic test_end_checks();
+    bytes_t k_nine = str_bytes("RmtInfStr");
+    bytes_t u_one = str_bytes("z");
+    end_check_case(k_short, k_short, 1, 0, "known name of 1 byte matches");
+    end_check_case(k_b1a, k_b1a, 1, 0, "known name of 4 bytes matches");
+    end_check_case(k_b1b, k_b1b, 1, 0, "known name of 8 bytes matches");
+    end_check_case(k_nine, k_nine, 1, 0, "known name of 9 bytes matches");
+    end_check_case(k_max, k_max, 1, 0, "known name of 255 bytes matches");
+    end_check_case(k_short, u_one, 1, 1, "known name of 1 byte closed by an unknown one");
+    end_check_case(k_nine, str_bytes("RmtInfStx"), 1, 1,
+                   "known name of 9 bytes closed by one differing in its last byte");
+    end_check_case(k_max, flip_last(k_max), 1, 1,
+                   "known name of 255 bytes closed by one differing in its last byte");
+    end_check_case(k_lasta, k_lastb, 1, 1, "known name closed by a known one differing at the end");
+    end_check_case(k_pair1, k_pair2, 1, 1,
+                   "known name closed by a known one of equal length and CRC-32C");
+    end_check_case(k_longp1, k_longp2, 1, 1,
+                   "known name of 230 bytes closed by a known one of equal length and CRC-32C");
+    end_check_case(k_cross, u_cross, 1, 1,
+                   "known name closed by an unknown one of equal length and CRC-32C");
+    end_check_case(k_b1a, k_b1b, 1, 1, "known name closed by a longer known one");
+    end_check_case(k_b1b, k_b1a, 1, 1, "known name closed by a shorter known one");
+    end_check_case(u_pair1, u_pair1, 1, 0, "unknown name matches");
+    end_check_case(u_pair1, u_pair2, 1, 0,
+                   "unknown name closed by an unknown one of equal length and CRC-32C");
+    end_check_case(u_one, k_short, 1, 1, "unknown name of 1 byte closed by a known one");
+    end_check_case(u_decoyed, u_decoyed, 0, 0,
+                   "unknown name that shares tag and length with an entry matches");
+    end_check_case(u_cross, k_cross, 0, 1,
+                   "unknown name closed by a known one of equal length and CRC-32C");
+    end_check_case(u_cross, u_cross, 0, 0, "unknown name with a known CRC-32C twin matches");
+  endtask
+
+  task automatic test_end_path();
+    bytes_t k_nine = str_bytes("RmtInfStr");
+    bytes_t u_nine = str_bytes("RmtInfStx");
+    bytes_t u_eight = str_bytes("CdtrAccx");
+    in_gap_pct = 0;
+    out_stall_pct = 0;
+    repeat (4) @(posedge clk);
+    end_path_case({k_b1b}, "known root of 8 bytes");
+    end_path_case({k_b1b, k_short}, "known names of 8 and 1 bytes");
+    end_path_case({k_b1b, k_nine}, "known name of 9 bytes");
+    end_path_case({k_b1b, k_max}, "known name of 255 bytes");
+    end_path_case({k_b1b, u_nine, u_eight}, "unknown names of 9 and 8 bytes");
+    end_path_case({k_b1b, k_lasta, k_b1a, k_short, k_long, k_nine, k_pair1},
+                  "seven known levels back to back");
+    end_path_case({k_b1b, k_lasta, k_b1a, k_nine, k_short}, "a leaf opened just before the end",
+                  1);
+    $display("[%0t] end path: worst end tag %0d cycles, worst document end %0d cycles", $time,
+             worst_etag_share, worst_end_share);
   endtask
 
   // Typical input without backpressure: names of 2 to 20 bytes in documents
@@ -1198,6 +1360,8 @@ module tb_gx_sym;
     out_stall_pct = 80;
     random_docs(20, "random documents, output mostly stalled");
 
+    test_end_checks();
+    test_end_path();
     test_throughput(GX_W == 4 ? 2.5 : 0.9);
 
     // Tables can be read again once the block is drained
