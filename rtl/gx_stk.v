@@ -1,7 +1,7 @@
 // Active-state stack
 module gx_stk #(
-    parameter GEN_W = 16,
     // Size overrides, where zero takes the build's value
+    parameter GEN_W = 0,
     parameter STATE_BITS = 0,
     parameter DEPTH_MAX = 0,
     parameter ACTIVE_MAX = 0,
@@ -51,6 +51,18 @@ module gx_stk #(
     end
   endfunction
 
+  // Pack as many dedup entries into a word as fit the 64-bit register-file tile, in a power
+  // of two, but keep two words a bank so that the sweep pointer has a bit to count with
+  function integer dd_pack;
+    input integer entries;
+    input integer entry_width;
+    integer n;
+    begin
+      dd_pack = 1;
+      for (n = 2; n * entry_width <= 64 && n <= entries / 2; n = n * 2) dd_pack = n;
+    end
+  endfunction
+
   // Sizes of this instance
   localparam STATE_W = (STATE_BITS != 0) ? STATE_BITS : GX_STATE_W;
   localparam STATES = 1 << STATE_W;
@@ -71,13 +83,20 @@ module gx_stk #(
   localparam CNT_W = clog2(2 * SPW);
   localparam SEQ_W = 2;
 
-  // Dedup banks, bank = state mod DBANKS
+  // Dedup banks, bank = state mod DBANKS, with the entries of a bank packed into its words
+  localparam GEN_BITS = (GEN_W != 0) ? GEN_W : GX_GEN_W;
   localparam DB_W = clog2(DBANKS);
-  localparam DD_AW = STATE_W - DB_W;
-  localparam DD_WORDS = STATES / DBANKS;
-  localparam DD_W = GEN_W + 1;
-  localparam [GEN_W-1:0] GEN_QUARTER = 1 << (GEN_W - 2);
-  localparam [GEN_W-1:0] GEN_STALE = (1 << (GEN_W - 1)) - 3;
+  localparam DD_ENTRIES = STATES / DBANKS;
+  localparam DD_ENTRY_W = GEN_BITS + 1;
+  localparam DD_PACK = dd_pack(DD_ENTRIES, DD_ENTRY_W);
+  localparam DD_PACK_W = clog2(DD_PACK);
+  localparam DD_SEL_W = (DD_PACK_W > 0) ? DD_PACK_W : 1;
+  localparam [DD_SEL_W-1:0] DD_SEL_MASK = DD_PACK[DD_SEL_W-1:0] - 1'b1;
+  localparam DD_WORDS = DD_ENTRIES / DD_PACK;
+  localparam DD_AW = clog2(DD_WORDS);
+  localparam DD_W = DD_PACK * DD_ENTRY_W;
+  localparam [GEN_BITS-1:0] GEN_QUARTER = 1 << (GEN_BITS - 2);
+  localparam [GEN_BITS-1:0] GEN_STALE = (1 << (GEN_BITS - 1)) - 3;
 
   localparam [CNT_W-1:0] SPW_C = SPW[CNT_W-1:0];
   localparam [CNT_W:0] SPW_F = SPW[CNT_W:0];
@@ -112,12 +131,13 @@ module gx_stk #(
   integer i;
   integer j;
   integer b;
+  integer e;
   genvar gb;
 
   // Sweep and generation state
   reg gx_stk_ready_q;
-  reg [GEN_W-1:0] gx_stk_gen_q;
-  reg [GEN_W-1:0] gx_stk_lap_gen_q[0:DBANKS-1];
+  reg [GEN_BITS-1:0] gx_stk_gen_q;
+  reg [GEN_BITS-1:0] gx_stk_lap_gen_q[0:DBANKS-1];
   reg [DD_AW-1:0] gx_stk_sw_ptr_q[0:DBANKS-1];
 
   // Hold a begin while any bank's sweep lags a quarter of the range
@@ -132,7 +152,7 @@ module gx_stk #(
   assign gx_stk_ready = gx_stk_ready_q;
   assign gx_stk_op_ready = gx_stk_ready_q && !(gx_nfa_op_begin && gx_stk_gen_hold);
   wire gx_stk_op_fire = gx_nfa_op_valid && gx_stk_op_ready;
-  wire [GEN_W-1:0] gx_stk_op_gen = gx_stk_gen_q + {{(GEN_W - 1) {1'b0}}, gx_nfa_op_begin};
+  wire [GEN_BITS-1:0] gx_stk_op_gen = gx_stk_gen_q + {{(GEN_BITS - 1) {1'b0}}, gx_nfa_op_begin};
 
   // Pick the marked slot of each dedup bank
   reg [DBANKS-1:0] gx_stk_lk_en;
@@ -156,6 +176,15 @@ module gx_stk #(
   // Each bank sweeps in its own cycles without a lookup
   wire [DBANKS-1:0] gx_stk_sw_rd = {DBANKS{gx_stk_ready_q}} & ~gx_stk_lk_en;
 
+  // Word of the bank that holds each lookup's entry
+  reg [DD_AW-1:0] gx_stk_dd_raddr[0:DBANKS-1];
+  always @* begin
+    for (b = 0; b < DBANKS; b = b + 1) begin
+      gx_stk_dd_raddr[b] = gx_stk_lk_en[b] ?
+          gx_stk_lk_state[b][STATE_W-1:DB_W+DD_PACK_W] : gx_stk_sw_ptr_q[b];
+    end
+  end
+
   // Dedup banks
   reg [DBANKS-1:0] gx_stk_dd_we;
   reg [DD_AW-1:0] gx_stk_dd_waddr[0:DBANKS-1];
@@ -170,7 +199,7 @@ module gx_stk #(
       ) u_dd (
           .clk  (clk),
           .re   (gx_stk_lk_en[gb] || gx_stk_sw_rd[gb]),
-          .raddr(gx_stk_lk_en[gb] ? gx_stk_lk_state[gb][STATE_W-1:DB_W] : gx_stk_sw_ptr_q[gb]),
+          .raddr(gx_stk_dd_raddr[gb]),
           .rdata(gx_stk_dd_rdata[gb]),
           .we   (gx_stk_dd_we[gb]),
           .waddr(gx_stk_dd_waddr[gb]),
@@ -187,25 +216,34 @@ module gx_stk #(
   reg gx_stk_reset_s1, gx_stk_reset_s2, gx_stk_reset_s3;
   reg [SPW-1:0] gx_stk_mask_s1, gx_stk_mask_s2, gx_stk_mask_s3;
   reg [SPW*STATE_W-1:0] gx_stk_states_s1, gx_stk_states_s2, gx_stk_states_s3;
-  reg [GEN_W-1:0] gx_stk_gen_s1, gx_stk_gen_s2;
+  reg [GEN_BITS-1:0] gx_stk_gen_s1, gx_stk_gen_s2;
   reg [DBANKS-1:0] gx_stk_lk_s1, gx_stk_lk_s2;
-  reg [STATE_W-1:0] gx_stk_lks_s1[0:DBANKS-1];
-  reg [STATE_W-1:0] gx_stk_lks_s2[0:DBANKS-1];
+  reg [DD_SEL_W-1:0] gx_stk_lke_s1[0:DBANKS-1];
+  reg [DD_SEL_W-1:0] gx_stk_lke_s2[0:DBANKS-1];
   reg [SPW-1:0] gx_stk_lkslot_s1[0:DBANKS-1];
   reg [SPW-1:0] gx_stk_lkslot_s2[0:DBANKS-1];
   reg [DBANKS-1:0] gx_stk_sw_s1, gx_stk_sw_s2;
-  reg [DD_AW-1:0] gx_stk_swa_s1[0:DBANKS-1];
-  reg [DD_AW-1:0] gx_stk_swa_s2[0:DBANKS-1];
+  reg [DD_AW-1:0] gx_stk_dda_s1[0:DBANKS-1];
+  reg [DD_AW-1:0] gx_stk_dda_s2[0:DBANKS-1];
   reg [CNT_W-1:0] gx_stk_rank_s3[0:SPW-1];
   reg [CNT_W-1:0] gx_stk_keep_s3;
 
-  // Inserts of the last two cycles, per bank
-  reg [DBANKS-1:0] gx_stk_dd_ins;
-  reg [DBANKS-1:0] gx_stk_ins1_v_q, gx_stk_ins2_v_q;
-  reg [STATE_W-1:0] gx_stk_ins1_st_q[0:DBANKS-1];
-  reg [STATE_W-1:0] gx_stk_ins2_st_q[0:DBANKS-1];
-  reg [GEN_W-1:0] gx_stk_ins1_gen_q[0:DBANKS-1];
-  reg [GEN_W-1:0] gx_stk_ins2_gen_q[0:DBANKS-1];
+  // Writes of the last two cycles, per bank, and whether each is to the word in S2
+  reg [DBANKS-1:0] gx_stk_wr1_v_q;
+  reg [DD_AW-1:0] gx_stk_wr1_addr_q[0:DBANKS-1];
+  reg [DD_W-1:0] gx_stk_wr1_data_q[0:DBANKS-1];
+  reg [DD_W-1:0] gx_stk_wr2_data_q[0:DBANKS-1];
+  reg [DBANKS-1:0] gx_stk_fwd1_s2, gx_stk_fwd2_s2;
+  reg [DBANKS-1:0] gx_stk_fwd1_s1, gx_stk_fwd2_s1;
+
+  // Match the S1 word against the write now issued and the one issued a cycle ago, which
+  // are the newest and the second newest writes once the word reaches S2
+  always @* begin
+    for (b = 0; b < DBANKS; b = b + 1) begin
+      gx_stk_fwd1_s1[b] = gx_stk_dd_we[b] && gx_stk_dd_waddr[b] == gx_stk_dda_s1[b];
+      gx_stk_fwd2_s1[b] = gx_stk_wr1_v_q[b] && gx_stk_wr1_addr_q[b] == gx_stk_dda_s1[b];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,8 +254,9 @@ module gx_stk #(
       gx_stk_lk_s2 <= {DBANKS{1'b0}};
       gx_stk_sw_s1 <= {DBANKS{1'b0}};
       gx_stk_sw_s2 <= {DBANKS{1'b0}};
-      gx_stk_ins1_v_q <= {DBANKS{1'b0}};
-      gx_stk_ins2_v_q <= {DBANKS{1'b0}};
+      gx_stk_wr1_v_q <= {DBANKS{1'b0}};
+      gx_stk_fwd1_s2 <= {DBANKS{1'b0}};
+      gx_stk_fwd2_s2 <= {DBANKS{1'b0}};
     end else begin
       gx_stk_v_s1 <= gx_stk_op_fire;
       gx_stk_v_s2 <= gx_stk_v_s1;
@@ -226,8 +265,9 @@ module gx_stk #(
       gx_stk_lk_s2 <= gx_stk_lk_s1;
       gx_stk_sw_s1 <= gx_stk_sw_rd;
       gx_stk_sw_s2 <= gx_stk_sw_s1;
-      gx_stk_ins2_v_q <= gx_stk_ins1_v_q;
-      gx_stk_ins1_v_q <= gx_stk_dd_ins;
+      gx_stk_wr1_v_q <= gx_stk_dd_we;
+      gx_stk_fwd1_s2 <= gx_stk_fwd1_s1;
+      gx_stk_fwd2_s2 <= gx_stk_fwd2_s1;
     end
   end
 
@@ -267,39 +307,63 @@ module gx_stk #(
     gx_stk_keep_s3 <= gx_stk_keep_s2;
     for (i = 0; i < SPW; i = i + 1) gx_stk_rank_s3[i] <= gx_stk_rank_s2[i];
     for (b = 0; b < DBANKS; b = b + 1) begin
-      gx_stk_lks_s1[b] <= gx_stk_lk_state[b];
+      gx_stk_lke_s1[b] <= gx_stk_lk_state[b][DB_W+:DD_SEL_W] & DD_SEL_MASK;
       gx_stk_lkslot_s1[b] <= gx_stk_lk_slot[b];
-      gx_stk_swa_s1[b] <= gx_stk_sw_ptr_q[b];
-      gx_stk_lks_s2[b] <= gx_stk_lks_s1[b];
+      gx_stk_dda_s1[b] <= gx_stk_dd_raddr[b];
+      gx_stk_lke_s2[b] <= gx_stk_lke_s1[b];
       gx_stk_lkslot_s2[b] <= gx_stk_lkslot_s1[b];
-      gx_stk_swa_s2[b] <= gx_stk_swa_s1[b];
-      gx_stk_ins2_st_q[b] <= gx_stk_ins1_st_q[b];
-      gx_stk_ins2_gen_q[b] <= gx_stk_ins1_gen_q[b];
-      gx_stk_ins1_st_q[b] <= gx_stk_lks_s2[b];
-      gx_stk_ins1_gen_q[b] <= gx_stk_gen_s2;
+      gx_stk_dda_s2[b] <= gx_stk_dda_s1[b];
+      gx_stk_wr2_data_q[b] <= gx_stk_wr1_data_q[b];
+      gx_stk_wr1_addr_q[b] <= gx_stk_dd_waddr[b];
+      gx_stk_wr1_data_q[b] <= gx_stk_dd_wdata[b];
     end
   end
 
-  // Decide duplicates and sweep clears
+  // Take each bank's word as the writes of the last two cycles left it, because the read
+  // that S2 sees was issued before them. An insert or a sweep clear rewrites the whole
+  // word, so the other entries of the word must come from this view too.
+  reg [DD_W-1:0] gx_stk_dd_view[0:DBANKS-1];
+  reg [DD_ENTRY_W-1:0] gx_stk_dd_look[0:DBANKS-1];
+  reg [DD_W-1:0] gx_stk_dd_insert[0:DBANKS-1];
+  reg [DD_W-1:0] gx_stk_dd_swept[0:DBANKS-1];
+  reg [DBANKS-1:0] gx_stk_dd_stale;
+  always @* begin
+    for (b = 0; b < DBANKS; b = b + 1) begin
+      gx_stk_dd_view[b] = gx_stk_fwd1_s2[b] ? gx_stk_wr1_data_q[b] :
+          (gx_stk_fwd2_s2[b] ? gx_stk_wr2_data_q[b] : gx_stk_dd_rdata[b]);
+
+      // Select the looked-up entry and build the word with it inserted
+      gx_stk_dd_look[b] = {DD_ENTRY_W{1'b0}};
+      gx_stk_dd_insert[b] = gx_stk_dd_view[b];
+      for (e = 0; e < DD_PACK; e = e + 1) begin
+        if (gx_stk_lke_s2[b] == e[DD_SEL_W-1:0]) begin
+          gx_stk_dd_look[b] = gx_stk_dd_view[b][e*DD_ENTRY_W+:DD_ENTRY_W];
+          gx_stk_dd_insert[b][e*DD_ENTRY_W+:DD_ENTRY_W] = {gx_stk_gen_s2, 1'b1};
+        end
+      end
+
+      // Clear every stale entry of a swept word
+      gx_stk_dd_stale[b] = 1'b0;
+      gx_stk_dd_swept[b] = gx_stk_dd_view[b];
+      for (e = 0; e < DD_PACK; e = e + 1) begin
+        if (gx_stk_dd_view[b][e*DD_ENTRY_W] &&
+            gx_stk_gen_q - gx_stk_dd_view[b][e*DD_ENTRY_W+1+:GEN_BITS] >= GEN_STALE) begin
+          gx_stk_dd_stale[b] = 1'b1;
+          gx_stk_dd_swept[b][e*DD_ENTRY_W+:DD_ENTRY_W] = {DD_ENTRY_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  // Decide duplicates and write inserts, sweep clears and the reset sweep
   reg [SPW-1:0] gx_stk_dup_s2;
   reg [DBANKS-1:0] gx_stk_hit;
-  reg [DBANKS-1:0] gx_stk_recent;
   always @* begin
     gx_stk_dup_s2 = {SPW{1'b0}};
     for (b = 0; b < DBANKS; b = b + 1) begin
-      gx_stk_hit[b] = gx_stk_lk_s2[b] && (
-          (gx_stk_dd_rdata[b][0] && gx_stk_dd_rdata[b][DD_W-1:1] == gx_stk_gen_s2) ||
-          (gx_stk_ins1_v_q[b] && gx_stk_ins1_st_q[b] == gx_stk_lks_s2[b] &&
-           gx_stk_ins1_gen_q[b] == gx_stk_gen_s2) ||
-          (gx_stk_ins2_v_q[b] && gx_stk_ins2_st_q[b] == gx_stk_lks_s2[b] &&
-           gx_stk_ins2_gen_q[b] == gx_stk_gen_s2));
+      gx_stk_hit[b] = gx_stk_lk_s2[b] && gx_stk_dd_look[b][0] &&
+          gx_stk_dd_look[b][DD_ENTRY_W-1:1] == gx_stk_gen_s2;
       if (gx_stk_hit[b]) gx_stk_dup_s2 = gx_stk_dup_s2 | gx_stk_lkslot_s2[b];
-      gx_stk_dd_ins[b] = gx_stk_lk_s2[b] && !gx_stk_hit[b];
-
-      // Skip an entry inserted after the sweep read it
-      gx_stk_recent[b] =
-          (gx_stk_ins1_v_q[b] && gx_stk_ins1_st_q[b][STATE_W-1:DB_W] == gx_stk_swa_s2[b]) ||
-          (gx_stk_ins2_v_q[b] && gx_stk_ins2_st_q[b][STATE_W-1:DB_W] == gx_stk_swa_s2[b]);
 
       gx_stk_dd_we[b] = 1'b0;
       gx_stk_dd_waddr[b] = gx_stk_sw_ptr_q[b];
@@ -308,12 +372,12 @@ module gx_stk #(
         gx_stk_dd_we[b] = 1'b1;
       end else if (gx_stk_lk_s2[b]) begin
         gx_stk_dd_we[b] = !gx_stk_hit[b];
-        gx_stk_dd_waddr[b] = gx_stk_lks_s2[b][STATE_W-1:DB_W];
-        gx_stk_dd_wdata[b] = {gx_stk_gen_s2, 1'b1};
+        gx_stk_dd_waddr[b] = gx_stk_dda_s2[b];
+        gx_stk_dd_wdata[b] = gx_stk_dd_insert[b];
       end else if (gx_stk_sw_s2[b]) begin
-        gx_stk_dd_we[b] = gx_stk_dd_rdata[b][0] && !gx_stk_recent[b] &&
-            (gx_stk_gen_q - gx_stk_dd_rdata[b][DD_W-1:1] >= GEN_STALE);
-        gx_stk_dd_waddr[b] = gx_stk_swa_s2[b];
+        gx_stk_dd_we[b] = gx_stk_dd_stale[b];
+        gx_stk_dd_waddr[b] = gx_stk_dda_s2[b];
+        gx_stk_dd_wdata[b] = gx_stk_dd_swept[b];
       end
     end
   end
@@ -324,10 +388,10 @@ module gx_stk #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gx_stk_ready_q <= 1'b0;
-      gx_stk_gen_q   <= {GEN_W{1'b0}};
+      gx_stk_gen_q   <= {GEN_BITS{1'b0}};
       for (b = 0; b < DBANKS; b = b + 1) begin
         gx_stk_sw_ptr_q[b]  <= {DD_AW{1'b0}};
-        gx_stk_lap_gen_q[b] <= {GEN_W{1'b0}};
+        gx_stk_lap_gen_q[b] <= {GEN_BITS{1'b0}};
       end
     end else begin
       if (!gx_stk_ready_q) begin

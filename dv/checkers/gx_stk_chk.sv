@@ -9,8 +9,12 @@ module gx_stk_chk #(
     parameter USED_W = 14,
     parameter SL_AW = 11,
     parameter SL_WORDS = 1281,
-    parameter DD_WORDS = 2048,
-    parameter GEN_W = 16
+    parameter DD_WORDS = 512,
+    parameter DD_AW = 9,
+    parameter DD_W = 64,
+    parameter DD_PACK = 4,
+    parameter DD_SEL_W = 2,
+    parameter GEN_W = 15
 ) (
     input wire clk,
     input wire rst_n,
@@ -50,7 +54,15 @@ module gx_stk_chk #(
     input wire [DEPTH_W-1:0] gx_stk_rd_depth_q,
     input wire gx_stk_rd_idle,
     input wire gx_stk_cmev_q,
-    input wire [DEPTH_W-1:0] gx_stk_cmdepth_q
+    input wire [DEPTH_W-1:0] gx_stk_cmdepth_q,
+    input wire [GEN_W-1:0] gx_stk_gen_q,
+    input wire [GEN_W-1:0] gx_stk_gen_s2,
+    input wire [DBANKS-1:0] gx_stk_dd_we,
+    input wire [DD_AW-1:0] gx_stk_dd_waddr[DBANKS],
+    input wire [DD_W-1:0] gx_stk_dd_wdata[DBANKS],
+    input wire [DD_W-1:0] gx_stk_dd_view[DBANKS],
+    input wire [DD_AW-1:0] gx_stk_dda_s2[DBANKS],
+    input wire [DD_SEL_W-1:0] gx_stk_lke_s2[DBANKS]
 );
 
   localparam DB_W = $clog2(DBANKS);
@@ -92,7 +104,7 @@ module gx_stk_chk #(
   ready_stays :
   assert property (@(posedge clk) disable iff (!rst_n) gx_stk_ready |=> gx_stk_ready);
 
-  // Post-reset sweep, one entry per bank and cycle
+  // Post-reset sweep, one word per bank and cycle
   int unsigned sweep_cycles;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sweep_cycles <= 0;
@@ -131,6 +143,55 @@ module gx_stk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (gx_stk_dup_s2 & ~gx_stk_mask_s2) == '0);
   sweep_apart :
   assert property (@(posedge clk) disable iff (!rst_n) (gx_stk_lk_s2 & gx_stk_sw_s2) == '0);
+
+  // Mirror each dedup bank, written in the cycle the bank is
+  localparam ENTRY_W = GEN_W + 1;
+  localparam [GEN_W-1:0] STALE = (1 << (GEN_W - 1)) - 3;
+  logic [DD_W-1:0] dd_mirror[DBANKS][DD_WORDS];
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < DBANKS; b++)
+    if (gx_stk_dd_we[b]) dd_mirror[b][gx_stk_dd_waddr[b]] <= gx_stk_dd_wdata[b];
+  end
+
+  // Build the word an insert must write
+  function automatic logic [DD_W-1:0] inserted(input logic [DD_W-1:0] view,
+                                               input logic [DD_SEL_W-1:0] entry,
+                                               input logic [GEN_W-1:0] gen);
+    inserted = view;
+    inserted[int'(entry)*ENTRY_W+:ENTRY_W] = {gen, 1'b1};
+  endfunction
+
+  // Check that a sweep write leaves each entry as it was or clears a stale one
+  function automatic bit swept_ok(input logic [DD_W-1:0] view, input logic [DD_W-1:0] written,
+                                  input logic [GEN_W-1:0] gen);
+    swept_ok = 1'b1;
+    for (int k = 0; k < DD_PACK; k++) begin
+      automatic logic [ENTRY_W-1:0] old_entry = view[k*ENTRY_W+:ENTRY_W];
+      automatic logic [ENTRY_W-1:0] new_entry = written[k*ENTRY_W+:ENTRY_W];
+      automatic logic [GEN_W-1:0] age = gen - old_entry[ENTRY_W-1:1];
+      if (new_entry != old_entry && !(new_entry == '0 && old_entry[0] && age >= STALE))
+        swept_ok = 1'b0;
+    end
+  endfunction
+
+  // S2 sees every write to its word issued before it, and a write changes only its own entries
+  for (genvar gb = 0; gb < DBANKS; gb++) begin : g_bank
+    dd_view_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gx_stk_lk_s2[gb] || gx_stk_sw_s2[gb] |->
+        gx_stk_dd_view[gb] == dd_mirror[gb][gx_stk_dda_s2[gb]]);
+    dd_insert_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gx_stk_lk_s2[gb] && gx_stk_dd_we[gb] |-> gx_stk_dd_waddr[gb] == gx_stk_dda_s2[gb] &&
+        gx_stk_dd_wdata[gb] == inserted(gx_stk_dd_view[gb], gx_stk_lke_s2[gb], gx_stk_gen_s2));
+    dd_sweep_stale_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gx_stk_sw_s2[gb] && gx_stk_dd_we[gb] |-> gx_stk_dd_waddr[gb] == gx_stk_dda_s2[gb] &&
+        swept_ok(gx_stk_dd_view[gb], gx_stk_dd_wdata[gb], gx_stk_gen_q));
+    dd_entry_in_word :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gx_stk_lk_s2[gb] |-> int'(gx_stk_lke_s2[gb]) < DD_PACK);
+  end
 
   // A read names an open depth of the table
   read_depth_range :
@@ -263,7 +324,11 @@ bind gx_stk gx_stk_chk #(
     .SL_AW(SL_AW),
     .SL_WORDS(SL_WORDS),
     .DD_WORDS(DD_WORDS),
-    .GEN_W(GEN_W)
+    .DD_AW(DD_AW),
+    .DD_W(DD_W),
+    .DD_PACK(DD_PACK),
+    .DD_SEL_W(DD_SEL_W),
+    .GEN_W(GEN_BITS)
 ) u_gx_stk_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -303,7 +368,15 @@ bind gx_stk gx_stk_chk #(
     .gx_stk_rd_depth_q(gx_stk_rd_depth_q),
     .gx_stk_rd_idle(gx_stk_rd_idle),
     .gx_stk_cmev_q(gx_stk_cmev_q),
-    .gx_stk_cmdepth_q(gx_stk_cmdepth_q)
+    .gx_stk_cmdepth_q(gx_stk_cmdepth_q),
+    .gx_stk_gen_q(gx_stk_gen_q),
+    .gx_stk_gen_s2(gx_stk_gen_s2),
+    .gx_stk_dd_we(gx_stk_dd_we),
+    .gx_stk_dd_waddr(gx_stk_dd_waddr),
+    .gx_stk_dd_wdata(gx_stk_dd_wdata),
+    .gx_stk_dd_view(gx_stk_dd_view),
+    .gx_stk_dda_s2(gx_stk_dda_s2),
+    .gx_stk_lke_s2(gx_stk_lke_s2)
 );
 
 bind gx_stk_list gx_stk_list_chk #(

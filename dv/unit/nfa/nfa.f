@@ -1,4 +1,4 @@
-// NFA and stack unit testbench, top tb_gx_nfa: make test TEST_ONLY=nfa_unit (+define+GX_NFA_TB_GEN_W=16 for the full generation width)
+// NFA and stack unit testbench, top tb_gx_nfa: make test TEST_ONLY=nfa_unit (+define+GX_NFA_TB_GEN_W=15 for the full generation width)
 +incdir+rtl/include
 rtl/ram/gx_ram_1rw.v
 rtl/ram/gx_ram_1r1w.v

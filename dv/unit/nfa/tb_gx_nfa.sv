@@ -713,19 +713,19 @@ module tb_gx_nfa;
     end
   end
 
-  // Coverage of the dedup hazards
+  // Coverage of the dedup hazards, where a write in flight changed the word that S2 reads
   int inflight_hits = 0;
+  int shared_writes = 0;
   int table_hits = 0;
   int wraps_in_doc = 0;
   always @(posedge clk) begin
     for (int b = 0; b < 2; b++) begin
       if (u_stk.gx_stk_lk_s2[b]) begin
-        if ((u_stk.gx_stk_ins1_v_q[b] && u_stk.gx_stk_ins1_st_q[b] == u_stk.gx_stk_lks_s2[b] &&
-             u_stk.gx_stk_ins1_gen_q[b] == u_stk.gx_stk_gen_s2) ||
-            (u_stk.gx_stk_ins2_v_q[b] && u_stk.gx_stk_ins2_st_q[b] == u_stk.gx_stk_lks_s2[b] &&
-             u_stk.gx_stk_ins2_gen_q[b] == u_stk.gx_stk_gen_s2))
+        if (u_stk.gx_stk_hit[b] && u_stk.gx_stk_dd_view[b] != u_stk.gx_stk_dd_rdata[b])
           inflight_hits <= inflight_hits + 1;
-        else if (u_stk.gx_stk_dup_s2 != 0) table_hits <= table_hits + 1;
+        else if (u_stk.gx_stk_hit[b]) table_hits <= table_hits + 1;
+        if (!u_stk.gx_stk_hit[b] && u_stk.gx_stk_dd_view[b] != u_stk.gx_stk_dd_rdata[b])
+          shared_writes <= shared_writes + 1;
       end
     end
     if (gx_nfa_op_valid && gx_stk_op_ready && gx_nfa_op_begin && (&u_stk.gx_stk_gen_q) &&
@@ -1430,9 +1430,10 @@ module tb_gx_nfa;
     run_case("table fault in one lane among overlapping steps");
 
     $display(
-        "case dedup coverage: %0d in-flight hits, %0d table hits, %0d generation wraps inside a document",
-        inflight_hits, table_hits, wraps_in_doc);
-    if (inflight_hits == 0 || table_hits == 0 || (GEN_W < 16 && wraps_in_doc == 0)) begin
+        "case dedup coverage: %0d in-flight hits, %0d inserts into a word in flight, %0d table hits, %0d generation wraps inside a document",
+        inflight_hits, shared_writes, table_hits, wraps_in_doc);
+    if (inflight_hits == 0 || shared_writes == 0 || table_hits == 0 ||
+        (GEN_W < GX_GEN_W && wraps_in_doc == 0)) begin
       $display("  FAIL a dedup hazard was not reached");
       failed++;
     end else begin
