@@ -43,7 +43,7 @@ zero, the default, takes the build's value.
    * - Parameter
      - Build value
    * - ``GEN_W``
-     - Generation width, default 16 (``GX_GEN_W``)
+     - ``GX_GEN_W``, the generation width (15)
    * - ``STATE_BITS``
      - ``GX_STATE_W``. The dedup table has ``2 ** STATE_BITS`` entries
    * - ``DEPTH_MAX``
@@ -102,11 +102,12 @@ during the post-reset sweep and for a ``begin`` while the generation is held
    * - Stage
      - Work
    * - Accept
-     - Take an operation. Each dedup bank reads the entry of the one marked
-       target in that bank, found by an AND-OR over the slots. A ``begin``
-       advances the generation
+     - Take an operation. Each dedup bank reads the word that holds the
+       entry of the one marked target in that bank, found by an AND-OR over
+       the slots. A ``begin`` advances the generation
    * - S1
-     - Wait for the dedup entries
+     - Wait for the dedup words, and compare each word address with the
+       bank's writes in flight
    * - S2
      - Decide duplicates, write the inserts, drop the duplicate slots and
        rank the kept slots (the count of kept slots below each one)
@@ -127,35 +128,68 @@ Dedup
 
 Only marked targets go through dedup. The table has one entry per state,
 split into ``GX_DBANKS`` ``gx_ram_1r1w`` banks by the state modulo
-``GX_DBANKS``, each entry a valid bit and the generation of the step that
-last inserted the state. ``gx_nfa`` sends at most one marked target per bank
-in an operation, so each bank makes one lookup a cycle. A marked state is a
-duplicate when its entry is valid with the current generation, or when one
-of the inserts of the last two cycles in its bank has the same state and
-generation. Those inserts are compared in S2 because the bank's read data
-does not yet hold them.
+``GX_DBANKS``. An entry is a valid bit (bit 0) and the generation of the step
+that last inserted the state. The entries of a bank are packed into words of
+at most 64 bits, the width of the register file that the banks are tiled
+from, as many to a word as fit in a power of two. With the 15-bit generation
+a word holds four 16-bit entries. Above the bank bits, the low state bits
+select the entry in the word and the rest select the word.
+
+``gx_nfa`` sends at most one marked target per bank in an operation, so each
+bank makes one lookup a cycle. A marked state is a duplicate when its entry
+is valid with the current generation. Otherwise S2 writes the word back with
+the entry set to the current generation and every other entry unchanged, so
+an insert is a read-modify-write of a word that other states share.
+
+A word read at Accept does not hold the bank's writes of the next two cycles,
+because a write is seen only by reads issued after it. S2 therefore takes the
+word from the newest of the bank's last two writes to the same address, and
+from the read data when neither matches. Each write carries the whole word,
+so the newest one holds every earlier change. The address compares are made
+in S1 against the write issued in that cycle and the one before, and are
+registered, so S2 only selects. Inserts and sweep clears are written from
+this view of the word, and neither can lose the other's change.
+
+.. list-table:: Writes in flight
+   :header-rows: 1
+
+   * - Case
+     - Outcome in S2
+   * - Same state inserted one or two cycles earlier
+     - Duplicate, because the forwarded word holds the new generation
+   * - Another state of the word inserted one or two cycles earlier
+     - The new insert keeps that entry
+   * - Word cleared by the sweep one or two cycles earlier
+     - The insert keeps the clear
+   * - State inserted after the sweep read its word
+     - The sweep sees the new generation and keeps the entry
 
 The generation has ``GEN_W`` bits. Each bank has its own sweep pointer, which
-reads one entry in every cycle in which that bank has no lookup, and clears
-an entry whose age is at least half the generation range less three, unless
-it was inserted in the last two cycles. Each bank also records the generation
-at which its last lap ended, and ``gx_stk_op_ready`` is held low for a
-``begin`` while the generation has advanced a quarter of the range since the
-lap end of any bank. Between two visits of one entry the generation advances
-at most half the range, and an entry that was not cleared was younger than
-half the range less three, so it is cleared before its generation value can
-come round again, with three generations to spare for the lookups still in
-the pipeline. The margin of three is why ``GEN_W`` must be at least three.
+reads one word in every cycle in which that bank has no lookup. In S2 it
+clears every entry of the word whose age is at least half the generation
+range less three, and writes the word back if it cleared one. Each bank also
+records the generation at which its last lap ended, and
+``gx_stk_op_ready`` is held low for a ``begin`` while the generation has
+advanced a quarter of the range since the lap end of any bank. Between two
+visits of one entry the generation advances at most half the range, and an
+entry that was not cleared was younger than half the range less three, so it
+is cleared before its generation value can come round again, with three
+generations to spare for the lookups still in the pipeline.
 
-With ``GEN_W = 16`` a lap needs 2,048 cycles without a lookup in its bank in
-the large build (1,024 in the small), against 16,384 steps that may begin
-during it, so the sweep holds a step only when lookups occupy a bank in
-nearly every cycle of a long run of steps. The unit test uses ``GEN_W = 4``
-to wrap the generation inside documents.
+``GEN_W`` must be at least three, for that margin, and the entry must fit a
+64-bit word. The build uses ``GX_GEN_W = 15``, the widest generation at which
+four entries share a word. A lap then takes 512 cycles without a lookup in
+the bank in the large build (256 in the small), against 8,192 steps that may
+begin during it, so the sweep holds a step only when lookups occupy a bank
+in nearly every cycle of a long run of steps. A 16-bit generation would halve
+the entries a word and double the macros. Eight entries a word would need a
+7-bit generation, whose quarter range of 32 steps is shorter than a lap of
+256 cycles, so a run of short sibling elements could be held. The unit test uses
+``GEN_W = 4`` (eight entries a word) to wrap the generation inside documents.
 
-After reset every bank writes its entries invalid, one a cycle, and
-``gx_stk_ready`` rises after ``GX_STATES / GX_DBANKS`` cycles: 2,048 in the
-large build and 1,024 in the small one.
+After reset every bank writes its words invalid, one a cycle, and
+``gx_stk_ready`` rises after ``GX_STATES / GX_DBANKS / 4`` cycles: 512 in the
+large build and 256 in the small one.
 
 Forwarding buffer
 -----------------
@@ -231,9 +265,14 @@ Memories
      - 2 × 289 words × 24 bits (577 words)
      - ``gx_ram_1r1w``
    * - Dedup table
-     - 8 banks × 2,048 entries × 17 bits
-     - 2 banks × 1,024 entries × 17 bits
+     - 8 banks × 512 words × 64 bits (four entries a word), 64 register
+       files
+     - 2 banks × 256 words × 64 bits, 8 register files
      - ``gx_ram_1r1w``
+   * - Dedup writes in flight
+     - 8 banks × 2 × 64 bits, with a 9-bit address for the newest
+     - 2 banks × 2 × 64 bits, with an 8-bit address
+     - Flops
    * - Forwarding buffer
      - 32 words × 120 bits, with 11-bit tags (64 × 60 with 12-bit tags at
        ``GX_SPW = 4``)
@@ -259,7 +298,8 @@ Budgets
    * - Operations
      - One a cycle, sustained, each with up to ``GX_SPW`` targets
    * - Dedup
-     - One marked target per bank and cycle
+     - One marked target per bank and cycle, and the bank's sweep in every
+       cycle without one
    * - List writes
      - One complete word a cycle, plus the padded last word at a commit
    * - Parent words
@@ -288,11 +328,14 @@ Verification
 ``gx_stk`` is tested with ``gx_nfa`` in ``dv/unit/nfa``, and you set its
 generation width there with ``GX_NFA_TB_GEN_W``. The testbench checks the set
 size of every step, that the depth is zero before the reset of every document
-that ended without a failure and after every reset, and that the in-flight
-compare, the table compare and a generation wrap inside a document are each
+that ended without a failure and after every reset, and that a duplicate
+found in a word changed by a write in flight, an insert into such a word, a
+duplicate found in the table and a generation wrap inside a document are each
 reached. The checkers in ``dv/checkers/gx_stk_chk.sv`` hold the operation,
 capacity, dedup, list, reader and queue assertions, with one module bound
-into each of the two files.
+into each of the two files. For dedup, the checker keeps a mirror of every
+bank and asserts that the word S2 works on equals the mirror, that an insert
+changes only its own entry and that a sweep write clears only stale entries.
 
 ``dv/formal/gx_stk_props_sva.sv`` holds the proved properties as concurrent
 SVA, and the unit test reads it through ``dv/formal/stk_props.f``. In
@@ -303,9 +346,10 @@ the depth is zero after every reset, and every parent word read was written
 since the write pointer last fell to its address and comes out as written.
 
 ``dv/formal/gx_stk.sby`` proves them on small sizes given as parameters
-(``GEN_W = 3``, four states in two dedup banks, depth two, a buffer of two
-words, and two or four slots a word), with a witness state and a witness
-list word. Dedup, the append path, the capacity check and the reader are
+(``GEN_W = 3``, two dedup banks, depth two, a buffer of two words, and two
+or four slots a word), with a witness state and a witness list word. The
+dedup and cover tasks have eight states, so each bank packs two entries into
+each of its two words, and the other tasks have four. Dedup, the append path, the capacity check and the reader are
 proved in separate tasks, and the last three take the dedup read data as
 free. The reader tasks (``dv/formal/gx_stk_list.sby``) are bounded at 24
 cycles, and the others are unbounded. You run them with ``python3 dv/formal/run_formal.py --only gx_stk``.

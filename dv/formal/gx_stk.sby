@@ -1,10 +1,10 @@
 [tasks]
 reset two
-once two dedup
+once pair dedup
 append two fill
 ovf two capacity
 cover six
-once4 four dedup
+once4 pair4 dedup
 append4 four fill
 ovf4 four capacity
 
@@ -19,7 +19,9 @@ cover: smtbmc yices
 
 [script]
 two: read_slang -DGX_BUILD_SMALL -I. -G GEN_W=3 -G STATE_BITS=2 -G DEPTH_MAX=2 -G ACTIVE_MAX=4 -G WORD_SLOTS=2 -G DEDUP_BANKS=2 -G FWD_WORDS=2 gx_ram_1r1w.v gx_stk_list.v gx_stk.v gx_stk_props.sv --top gx_stk
-six: read_slang -DGX_BUILD_SMALL -I. -G GEN_W=3 -G STATE_BITS=2 -G DEPTH_MAX=2 -G ACTIVE_MAX=6 -G WORD_SLOTS=2 -G DEDUP_BANKS=2 -G FWD_WORDS=2 gx_ram_1r1w.v gx_stk_list.v gx_stk.v gx_stk_props.sv --top gx_stk
+six: read_slang -DGX_BUILD_SMALL -I. -G GEN_W=3 -G STATE_BITS=3 -G DEPTH_MAX=2 -G ACTIVE_MAX=6 -G WORD_SLOTS=2 -G DEDUP_BANKS=2 -G FWD_WORDS=2 gx_ram_1r1w.v gx_stk_list.v gx_stk.v gx_stk_props.sv --top gx_stk
+pair: read_slang -DGX_BUILD_SMALL -I. -G GEN_W=3 -G STATE_BITS=3 -G DEPTH_MAX=2 -G ACTIVE_MAX=4 -G WORD_SLOTS=2 -G DEDUP_BANKS=2 -G FWD_WORDS=2 gx_ram_1r1w.v gx_stk_list.v gx_stk.v gx_stk_props.sv --top gx_stk
+pair4: read_slang -DGX_BUILD_SMALL -I. -G GEN_W=3 -G STATE_BITS=3 -G DEPTH_MAX=2 -G ACTIVE_MAX=8 -G WORD_SLOTS=4 -G DEDUP_BANKS=2 -G FWD_WORDS=2 gx_ram_1r1w.v gx_stk_list.v gx_stk.v gx_stk_props.sv --top gx_stk
 four: read_slang -DGX_BUILD_SMALL -I. -G GEN_W=3 -G STATE_BITS=2 -G DEPTH_MAX=2 -G ACTIVE_MAX=8 -G WORD_SLOTS=4 -G DEDUP_BANKS=2 -G FWD_WORDS=2 gx_ram_1r1w.v gx_stk_list.v gx_stk.v gx_stk_props.sv --top gx_stk
 prep -top gx_stk
 flatten

@@ -10,7 +10,12 @@ module gx_stk_props #(
     parameter int SL_AW = 3,
     parameter int WORD_W = 8,
     parameter int SEQ_W = 2,
-    parameter int FWD = 2
+    parameter int FWD = 2,
+    parameter int DD_WORDS = 2,
+    parameter int DD_AW = 1,
+    parameter int DD_W = 8,
+    parameter int DD_PACK_W = 1,
+    parameter int GEN_BITS = 3
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -61,7 +66,35 @@ module gx_stk_props #(
     input logic                     gx_stk_ready,
     input logic                     gx_stk_fw_v_q[FWD],
     input logic [        SL_AW-1:0] gx_stk_fw_tag_q[FWD],
-    input logic [       WORD_W-1:0] gx_stk_fw_data_q[FWD]
+    input logic [       WORD_W-1:0] gx_stk_fw_data_q[FWD],
+    input logic [       DBANKS-1:0] gx_stk_lk_s2,
+    input logic [       DBANKS-1:0] gx_stk_hit,
+    input logic [       DBANKS-1:0] gx_stk_fwd1_s2,
+    input logic [       DBANKS-1:0] gx_stk_fwd2_s2,
+    input logic [       DBANKS-1:0] gx_stk_sw_s2,
+    input logic [       DBANKS-1:0] gx_stk_lk_s1,
+    input logic [       DBANKS-1:0] gx_stk_sw_s1,
+    input logic [       DBANKS-1:0] gx_stk_wr1_v_q,
+    input logic [        DD_AW-1:0] gx_stk_wr1_addr_q[DBANKS],
+    input logic [         DD_W-1:0] gx_stk_wr1_data_q[DBANKS],
+    input logic [         DD_W-1:0] gx_stk_dd_view[DBANKS],
+    input logic [        DD_AW-1:0] gx_stk_dda_s1[DBANKS],
+    input logic [        DD_AW-1:0] gx_stk_dda_s2[DBANKS],
+    input logic [         DD_W-1:0] dd0_mem[DD_WORDS],
+    input logic                     dd0_we_q,
+    input logic [        DD_AW-1:0] dd0_waddr_q,
+    input logic [         DD_W-1:0] dd0_wdata_q,
+    input logic                     dd0_re_q,
+    input logic [        DD_AW-1:0] dd0_raddr_q,
+    input logic [         DD_W-1:0] dd1_mem[DD_WORDS],
+    input logic                     dd1_we_q,
+    input logic [        DD_AW-1:0] dd1_waddr_q,
+    input logic [         DD_W-1:0] dd1_wdata_q,
+    input logic                     dd1_re_q,
+    input logic [        DD_AW-1:0] dd1_raddr_q,
+    input logic [     GEN_BITS-1:0] gx_stk_gen_q,
+    input logic [     GEN_BITS-1:0] gx_stk_lap_gen_q[DBANKS],
+    input logic [        DD_AW-1:0] gx_stk_sw_ptr_q[DBANKS]
 );
 
   localparam int SLOT_W = STATE_W + 1;
@@ -537,8 +570,106 @@ module gx_stk_props #(
   read_below_pointer :
   assert property (@(posedge clk) !(wit_addr < gx_stk_wptr_q) || wit_ok);
 
-  // Reach a dedup hit on the witness, an overflow, both read paths, a read that waits for its
-  // segment's begin and a begin held by the sweep
+  // Strengthen the dedup proof: the newest write of each bank is the one its memory has
+  // pending once the reset sweep is done (a bank also writes while reset is asserted, which
+  // the records do not see), a word in S1 is the one the memory reads, and S2 works on the
+  // word as every earlier write left it. The ports name the flop memories of banks 0 and 1.
+  logic [DD_W-1:0] dd0_current;
+  logic [DD_W-1:0] dd1_current;
+  assign dd0_current = (dd0_we_q && dd0_waddr_q == gx_stk_dda_s2[0]) ? dd0_wdata_q :
+      dd0_mem[gx_stk_dda_s2[0]];
+  assign dd1_current = (dd1_we_q && dd1_waddr_q == gx_stk_dda_s2[1]) ? dd1_wdata_q :
+      dd1_mem[gx_stk_dda_s2[1]];
+
+  once_inv_pending0 :
+  assert property (@(posedge clk)
+      !rst_n || !gx_stk_ready || (gx_stk_wr1_v_q[0] == dd0_we_q && (!dd0_we_q ||
+      (dd0_waddr_q == gx_stk_wr1_addr_q[0] && dd0_wdata_q == gx_stk_wr1_data_q[0]))));
+
+  once_inv_pending1 :
+  assert property (@(posedge clk)
+      !rst_n || !gx_stk_ready || (gx_stk_wr1_v_q[1] == dd1_we_q && (!dd1_we_q ||
+      (dd1_waddr_q == gx_stk_wr1_addr_q[1] && dd1_wdata_q == gx_stk_wr1_data_q[1]))));
+
+  once_inv_read0 :
+  assert property (@(posedge clk)
+      !rst_n || !(gx_stk_lk_s1[0] || gx_stk_sw_s1[0]) ||
+      (dd0_re_q && dd0_raddr_q == gx_stk_dda_s1[0]));
+
+  once_inv_read1 :
+  assert property (@(posedge clk)
+      !rst_n || !(gx_stk_lk_s1[1] || gx_stk_sw_s1[1]) ||
+      (dd1_re_q && dd1_raddr_q == gx_stk_dda_s1[1]));
+
+  once_inv_view0 :
+  assert property (@(posedge clk)
+      !rst_n || !(gx_stk_lk_s2[0] || gx_stk_sw_s2[0]) || gx_stk_dd_view[0] == dd0_current);
+
+  once_inv_view1 :
+  assert property (@(posedge clk)
+      !rst_n || !(gx_stk_lk_s2[1] || gx_stk_sw_s2[1]) || gx_stk_dd_view[1] == dd1_current);
+
+  // Strengthen the dedup proof with the sweep's bounds on the witness entry. The generation
+  // is at most a quarter of the range past the bank's lap start L. An entry in a word that
+  // the sweep cleared in this lap holds a generation from L - V on, any other from
+  // L - Q - V on, and one whose word is between the sweep's read and its clear from
+  // L - 2Q - V on. None is newer than the current generation.
+  localparam int ENTRY_W = GEN_BITS + 1;
+  localparam logic [GEN_BITS-1:0] QUARTER = GEN_BITS'(1 << (GEN_BITS - 2));
+  localparam int STALE = (1 << (GEN_BITS - 1)) - 3;
+  localparam logic [GEN_BITS-1:0] SLACK = GEN_BITS'(STALE > 2 ? STALE - 1 : 1);
+
+  logic                wit_bank;
+  logic [   DD_AW-1:0] wit_word;
+  logic [   DD_W-1:0]  wit_line;
+  logic [ENTRY_W-1:0]  wit_entry;
+  logic [GEN_BITS-1:0] lap_start;
+  logic                wit_in_flight;
+  logic                wit_swept;
+  assign wit_bank = wit_state[0];
+  assign wit_word = wit_state[STATE_W-1-:DD_AW];
+  always_comb begin
+    if (wit_bank) wit_line = (dd1_we_q && dd1_waddr_q == wit_word) ? dd1_wdata_q : dd1_mem[wit_word];
+    else wit_line = (dd0_we_q && dd0_waddr_q == wit_word) ? dd0_wdata_q : dd0_mem[wit_word];
+    wit_entry = wit_line[ENTRY_W-1:0];
+    if (DD_PACK_W > 0 && wit_state[DB_W]) wit_entry = wit_line[DD_W-1-:ENTRY_W];
+  end
+  assign lap_start = gx_stk_lap_gen_q[wit_bank];
+  assign wit_in_flight = (gx_stk_sw_s1[wit_bank] && gx_stk_dda_s1[wit_bank] == wit_word) ||
+      (gx_stk_sw_s2[wit_bank] && gx_stk_dda_s2[wit_bank] == wit_word);
+  assign wit_swept = wit_word < gx_stk_sw_ptr_q[wit_bank] && !wit_in_flight;
+
+  function automatic logic in_window(input logic [GEN_BITS-1:0] value,
+                                  input logic [GEN_BITS-1:0] lowest);
+    return GEN_BITS'(value - lowest) <= GEN_BITS'(gx_stk_gen_q - lowest);
+  endfunction
+
+  once_inv_lap0 :
+  assert property (@(posedge clk)
+      !rst_n || !gx_stk_ready || GEN_BITS'(gx_stk_gen_q - gx_stk_lap_gen_q[0]) <= QUARTER);
+
+  once_inv_lap1 :
+  assert property (@(posedge clk)
+      !rst_n || !gx_stk_ready || GEN_BITS'(gx_stk_gen_q - gx_stk_lap_gen_q[1]) <= QUARTER);
+
+  once_inv_swept :
+  assert property (@(posedge clk)
+      !rst_n || !gx_stk_ready || !wit_entry[0] || !wit_swept ||
+      in_window(wit_entry[ENTRY_W-1:1], lap_start - SLACK));
+
+  once_inv_unswept :
+  assert property (@(posedge clk)
+      !rst_n || !gx_stk_ready || !wit_entry[0] || wit_swept || wit_in_flight ||
+      in_window(wit_entry[ENTRY_W-1:1], lap_start - QUARTER - SLACK));
+
+  once_inv_in_flight :
+  assert property (@(posedge clk)
+      !rst_n || !gx_stk_ready || !wit_entry[0] || !wit_in_flight ||
+      in_window(wit_entry[ENTRY_W-1:1], lap_start - 2 * QUARTER - SLACK));
+
+  // Reach a dedup hit on the witness, an insert into a dedup word that a write in flight
+  // changed, an overflow, both read paths, a read that waits for its segment's begin and a
+  // begin held by the sweep
   logic [1:0] wit_sends = '0;
   logic [1:0] wit_sends_next;
   always_comb begin
@@ -550,6 +681,10 @@ module gx_stk_props #(
   cover_dedup_hit :
   cover property (@(posedge clk) a_commit && wit_marked && wit_sends_next == 2'd2 &&
                   wit_kept_next == 2'd1);
+
+  cover_insert_in_flight :
+  cover property (@(posedge clk)
+      (gx_stk_lk_s2 & ~gx_stk_hit & (gx_stk_fwd1_s2 | gx_stk_fwd2_s2)) != '0);
 
   cover_overflow :
   cover property (@(posedge clk) check_commit && gx_stk_cm_ovf);
@@ -580,7 +715,12 @@ bind gx_stk gx_stk_props #(
     .SL_AW  (SL_AW),
     .WORD_W (WORD_W),
     .SEQ_W  (SEQ_W),
-    .FWD    (FWD)
+    .FWD    (FWD),
+    .DD_WORDS(DD_WORDS),
+    .DD_AW  (DD_AW),
+    .DD_W   (DD_W),
+    .DD_PACK_W(DD_PACK_W),
+    .GEN_BITS(GEN_BITS)
 ) u_gx_stk_props (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -631,5 +771,33 @@ bind gx_stk gx_stk_props #(
     .gx_stk_ready     (gx_stk_ready),
     .gx_stk_fw_v_q    (u_list.gx_stk_fw_v_q),
     .gx_stk_fw_tag_q  (u_list.gx_stk_fw_tag_q),
-    .gx_stk_fw_data_q (u_list.gx_stk_fw_data_q)
+    .gx_stk_fw_data_q (u_list.gx_stk_fw_data_q),
+    .gx_stk_lk_s2     (gx_stk_lk_s2),
+    .gx_stk_hit       (gx_stk_hit),
+    .gx_stk_fwd1_s2   (gx_stk_fwd1_s2),
+    .gx_stk_fwd2_s2   (gx_stk_fwd2_s2),
+    .gx_stk_sw_s2     (gx_stk_sw_s2),
+    .gx_stk_lk_s1     (gx_stk_lk_s1),
+    .gx_stk_sw_s1     (gx_stk_sw_s1),
+    .gx_stk_wr1_v_q   (gx_stk_wr1_v_q),
+    .gx_stk_wr1_addr_q(gx_stk_wr1_addr_q),
+    .gx_stk_wr1_data_q(gx_stk_wr1_data_q),
+    .gx_stk_dd_view   (gx_stk_dd_view),
+    .gx_stk_dda_s1    (gx_stk_dda_s1),
+    .gx_stk_dda_s2    (gx_stk_dda_s2),
+    .dd0_mem          (g_dd[0].u_dd.g_flop.gx_ram_mem),
+    .dd0_we_q         (g_dd[0].u_dd.g_flop.gx_ram_we_q),
+    .dd0_waddr_q      (g_dd[0].u_dd.g_flop.gx_ram_waddr_q),
+    .dd0_wdata_q      (g_dd[0].u_dd.g_flop.gx_ram_wdata_q),
+    .dd0_re_q         (g_dd[0].u_dd.g_flop.gx_ram_re_q),
+    .dd0_raddr_q      (g_dd[0].u_dd.g_flop.gx_ram_raddr_q),
+    .dd1_mem          (g_dd[1].u_dd.g_flop.gx_ram_mem),
+    .dd1_we_q         (g_dd[1].u_dd.g_flop.gx_ram_we_q),
+    .dd1_waddr_q      (g_dd[1].u_dd.g_flop.gx_ram_waddr_q),
+    .dd1_wdata_q      (g_dd[1].u_dd.g_flop.gx_ram_wdata_q),
+    .dd1_re_q         (g_dd[1].u_dd.g_flop.gx_ram_re_q),
+    .dd1_raddr_q      (g_dd[1].u_dd.g_flop.gx_ram_raddr_q),
+    .gx_stk_gen_q     (gx_stk_gen_q),
+    .gx_stk_lap_gen_q (gx_stk_lap_gen_q),
+    .gx_stk_sw_ptr_q  (gx_stk_sw_ptr_q)
 );
