@@ -287,6 +287,12 @@ Memories
      - 4 × 25 bits
      - Flops
 
+Synthesized alone for the large build (the gx_stk step of ``make synth``),
+the unit has 108 fakeregfile_64x64 macros, 64 in the dedup table and 44 in
+the state list, against 300 before the dedup entries were packed. Its
+estimate of layout slack is +22.6 ps (+3.2 ps before), and its worst paths
+run from the top of the stack through the segment table, not through dedup.
+
 Budgets
 -------
 

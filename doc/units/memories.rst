@@ -155,9 +155,9 @@ wrapper parameters with the rule above. The flop arrays are listed too.
      - 64
    * - gx_stk
      - dedup table
-     - 2 x 8,192 x 17
-     - fakeregfile_64x64, 128 x 1 each
-     - 256
+     - 8 x 512 x 64
+     - fakeregfile_64x64, 8 x 1 each
+     - 64
    * - gx_stk
      - state list
      - 2 x 1,153 x 60
@@ -179,9 +179,13 @@ wrapper parameters with the rule above. The flop arrays are listed too.
      - flops
      - 0
 
-Synthesis of the large build (``make synth``) counts 419 macros: 120
+Synthesis of the large build (``make synth``) counted 419 macros: 120
 fakeram7_2048x39, 4 fakeram_256x128, 1 fakeram_256x64 and 294
-fakeregfile_64x64.
+fakeregfile_64x64. That run came before the dedup entries were packed four
+to a word, and the whole build has not been synthesized since. The gx_stk
+step of ``make synth`` counts 108 fakeregfile_64x64 in the unit alone, 64
+for the dedup table and 44 for the state list at ``GX_SPW = 8``, against 300
+before the packing.
 
 .. list-table:: Small build
    :header-rows: 1
@@ -228,9 +232,9 @@ fakeregfile_64x64.
      - 4
    * - gx_stk
      - dedup table
-     - 2 x 1,024 x 17
-     - fakeregfile_64x64, 16 x 1 each
-     - 32
+     - 2 x 256 x 64
+     - fakeregfile_64x64, 4 x 1 each
+     - 8
    * - gx_stk
      - state list
      - 2 x 289 x 24
@@ -252,19 +256,23 @@ fakeregfile_64x64.
      - flops
      - 0
 
-Synthesis of the small build (``make pnr``) counts 79 macros: 2
-fakeram7_2048x39, 8 fakeram7_256x256, 2 fakeram7_256x32, 4 fakeram7_128x64,
-2 fakeram_256x128, 19 fakeram_256x64 and 42 fakeregfile_64x64. The rows above
-add up to 71. The eight missing are in gx_nfa, where synthesis finds 8
-fakeram_256x64 and 8 fakeram7_256x256 for the headers and buckets, so the
-two gx_nfa rows are out of date.
+Synthesis of the small build (``make pnr``) counted 79 macros before the dedup
+entries were packed: 2 fakeram7_2048x39, 8 fakeram7_256x256, 2
+fakeram7_256x32, 4 fakeram7_128x64, 2 fakeram_256x128, 19 fakeram_256x64 and
+42 fakeregfile_64x64. The rows above then added up to 71. The eight missing
+are in gx_nfa, where synthesis finds 8 fakeram_256x64 and 8 fakeram7_256x256
+for the headers and buckets, so the two gx_nfa rows are out of date. Packing
+takes 24 register files off the dedup row, and the small build has not been
+synthesized since.
 
 The one-read one-write memories dominate the large build's count, because the
-deepest register file in use holds 64 words. The dedup table alone takes 256
-macros with 47 of every 64 bits unused. Packing several entries into one
-64-bit word in ``gx_stk`` would cut that count. A deep bank also means a wide
-output mux: each dedup table's 128 banks feed a 128-way mux in front of
-``rdata``.
+deepest register file in use holds 64 words. ``gx_stk`` therefore packs its
+dedup entries into the 64-bit width. An entry is a valid bit and a
+``GX_GEN_W``-bit generation, and a word holds the largest power of two of
+entries that fit in 64 bits. The 15-bit generation gives four entries a word
+and 512 words a bank in the large build, so each of the eight banks takes
+eight macros and feeds an 8-way mux in front of ``rdata``. A 16-bit
+generation would fit only two entries a word and double the count.
 
 Testing
 -------
