@@ -186,10 +186,10 @@ module gx_stk #(
   end
 
   // Dedup banks
-  reg [DBANKS-1:0] gx_stk_dd_we;
-  reg [DD_AW-1:0] gx_stk_dd_waddr[0:DBANKS-1];
-  reg [DD_W-1:0] gx_stk_dd_wdata[0:DBANKS-1];
-  wire [DD_W-1:0] gx_stk_dd_rdata[0:DBANKS-1];
+  reg  [DBANKS-1:0] gx_stk_dd_we;
+  reg  [ DD_AW-1:0] gx_stk_dd_waddr[0:DBANKS-1];
+  reg  [  DD_W-1:0] gx_stk_dd_wdata[0:DBANKS-1];
+  wire [  DD_W-1:0] gx_stk_dd_rdata[0:DBANKS-1];
   generate
     for (gb = 0; gb < DBANKS; gb = gb + 1) begin : g_dd
       gx_ram_1r1w #(

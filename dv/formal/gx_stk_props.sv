@@ -15,6 +15,7 @@ module gx_stk_props #(
     parameter int DD_AW = 1,
     parameter int DD_W = 8,
     parameter int DD_PACK_W = 1,
+    parameter int DD_SEL_W = 1,
     parameter int GEN_BITS = 3
 ) (
     input logic                     clk,
@@ -94,7 +95,10 @@ module gx_stk_props #(
     input logic [        DD_AW-1:0] dd1_raddr_q,
     input logic [     GEN_BITS-1:0] gx_stk_gen_q,
     input logic [     GEN_BITS-1:0] gx_stk_lap_gen_q[DBANKS],
-    input logic [        DD_AW-1:0] gx_stk_sw_ptr_q[DBANKS]
+    input logic [        DD_AW-1:0] gx_stk_sw_ptr_q[DBANKS],
+    input logic [     GEN_BITS-1:0] gx_stk_gen_s2,
+    input logic [     GEN_BITS-1:0] gx_stk_gen_s1,
+    input logic [     DD_SEL_W-1:0] gx_stk_lke_s2[DBANKS]
 );
 
   localparam int SLOT_W = STATE_W + 1;
@@ -667,6 +671,62 @@ module gx_stk_props #(
       !rst_n || !gx_stk_ready || !wit_entry[0] || !wit_in_flight ||
       in_window(wit_entry[ENTRY_W-1:1], lap_start - 2 * QUARTER - SLACK));
 
+  // Strengthen the dedup proof: a marked witness holds the generation of the operation in
+  // S2 exactly when the witness was kept in that generation's segment. The entry holds the
+  // writes up to the last cycle, so the segment is followed up to the append stage. The
+  // generation of S2 is the current one less a begin in S1.
+  logic [GEN_BITS-1:0] gen_s3 = '0;
+  logic [GEN_BITS-1:0] kept_gen = '0;
+  logic [GEN_BITS-1:0] kept_gen_next;
+  logic [GEN_BITS-1:0] gen_at_s2;
+  always @(posedge clk) begin
+    gen_s3 <= gx_stk_gen_s2;
+    if (a_v) kept_gen <= gen_s3;
+  end
+  assign kept_gen_next = a_v ? gen_s3 : kept_gen;
+  assign gen_at_s2 = gx_stk_gen_q - GEN_BITS'(s_v[0] && s_begin[0]);
+
+  once_inv_kept :
+  assert property (@(posedge clk)
+      !rst_n || !gx_stk_ready || !wit_marked || wit_kept_next == 2'd0 ||
+      kept_gen_next != gen_at_s2 || (wit_entry[0] && wit_entry[ENTRY_W-1:1] == gen_at_s2));
+
+  once_inv_current :
+  assert property (@(posedge clk)
+      !rst_n || !gx_stk_ready || !wit_marked || !wit_entry[0] ||
+      wit_entry[ENTRY_W-1:1] != gen_at_s2 ||
+      (kept_gen_next == gen_at_s2 && wit_kept_next != 2'd0));
+
+  // Strengthen the dedup proof: the generation of each stage follows the begins behind it,
+  // and a marked witness in S2 is the lookup of its bank
+  logic wit_marked_s2;
+  always_comb begin
+    wit_marked_s2 = 1'b0;
+    for (int i = 0; i < SPW; i++) begin
+      if (s_mask[1][i] && s_marks[1][i] && s_states[1][i*STATE_W+:STATE_W] == wit_state)
+        wit_marked_s2 = 1'b1;
+    end
+  end
+
+  once_inv_gen_s1 :
+  assert property (@(posedge clk)
+      !rst_n || !gx_stk_ready || !s_v[0] || gx_stk_gen_s1 == gx_stk_gen_q);
+
+  once_inv_gen_s2 :
+  assert property (@(posedge clk)
+      !rst_n || !gx_stk_ready || !s_v[1] || gx_stk_gen_s2 == gen_at_s2);
+
+  once_inv_gen_s3 :
+  assert property (@(posedge clk)
+      !rst_n || !gx_stk_ready || !a_v ||
+      gen_s3 == gen_at_s2 - GEN_BITS'(s_v[1] && s_begin[1]));
+
+  once_inv_look :
+  assert property (@(posedge clk)
+      !rst_n || !gx_stk_ready || !s_v[1] || !wit_marked_s2 ||
+      (gx_stk_lk_s2[wit_bank] && gx_stk_dda_s2[wit_bank] == wit_word &&
+       (DD_PACK_W == 0 || gx_stk_lke_s2[wit_bank][0] == wit_state[DB_W])));
+
   // Reach a dedup hit on the witness, an insert into a dedup word that a write in flight
   // changed, an overflow, both read paths, a read that waits for its segment's begin and a
   // begin held by the sweep
@@ -720,6 +780,7 @@ bind gx_stk gx_stk_props #(
     .DD_AW  (DD_AW),
     .DD_W   (DD_W),
     .DD_PACK_W(DD_PACK_W),
+    .DD_SEL_W(DD_SEL_W),
     .GEN_BITS(GEN_BITS)
 ) u_gx_stk_props (
     .clk              (clk),
@@ -799,5 +860,8 @@ bind gx_stk gx_stk_props #(
     .dd1_raddr_q      (g_dd[1].u_dd.g_flop.gx_ram_raddr_q),
     .gx_stk_gen_q     (gx_stk_gen_q),
     .gx_stk_lap_gen_q (gx_stk_lap_gen_q),
-    .gx_stk_sw_ptr_q  (gx_stk_sw_ptr_q)
+    .gx_stk_sw_ptr_q  (gx_stk_sw_ptr_q),
+    .gx_stk_gen_s2    (gx_stk_gen_s2),
+    .gx_stk_gen_s1    (gx_stk_gen_s1),
+    .gx_stk_lke_s2    (gx_stk_lke_s2)
 );
