@@ -354,11 +354,12 @@ since the write pointer last fell to its address and comes out as written.
 ``dv/formal/gx_stk.sby`` proves them on small sizes given as parameters
 (``GEN_W = 3``, two dedup banks, depth two, a buffer of two words, and two
 or four slots a word), with a witness state and a witness list word. The
-dedup and cover tasks have eight states, so each bank packs two entries into
-each of its two words, and the other tasks have four. Dedup, the append path, the capacity check and the reader are
+``pack`` tasks and the cover task have eight states, so each bank packs two
+entries into each of its two words, and the other tasks have four states and
+one entry a word. Dedup, the append path, the capacity check and the reader are
 proved in separate tasks, and the last three take the dedup read data as
 free. The reader tasks (``dv/formal/gx_stk_list.sby``) are bounded at 24
-cycles, and the others are unbounded. You run them with ``python3 dv/formal/run_formal.py --only gx_stk``.
+cycles, the ``pack`` tasks at 16, and the others are unbounded. You run them with ``python3 dv/formal/run_formal.py --only gx_stk``.
 ``dv/formal/README.rst`` lists the tasks, their assumptions and what they
 leave out.
 

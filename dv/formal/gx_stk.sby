@@ -1,20 +1,40 @@
 [tasks]
 reset two
-once pair dedup
+once two dedup
 append two fill
 ovf two capacity
 cover six
-once4 pair4 dedup
+once4 four dedup
 append4 four fill
 ovf4 four capacity
+pack pair dedup
+pack4 pair4 dedup
 
 [options]
-~cover: mode prove
+reset: mode prove
+once: mode prove
+append: mode prove
+ovf: mode prove
+once4: mode prove
+append4: mode prove
+ovf4: mode prove
+pack: mode bmc
+pack: depth 16
+pack4: mode bmc
+pack4: depth 16
 cover: mode cover
 cover: depth 30
 
 [engines]
-~cover: abc pdr
+reset: abc pdr
+once: abc pdr
+append: abc pdr
+ovf: abc pdr
+once4: abc pdr
+append4: abc pdr
+ovf4: abc pdr
+pack: smtbmc yices
+pack4: smtbmc yices
 cover: smtbmc yices
 
 [script]
