@@ -141,8 +141,9 @@ is valid with the current generation. Otherwise S2 writes the word back with
 the entry set to the current generation and every other entry unchanged, so
 an insert is a read-modify-write of a word that other states share.
 
-A word read at Accept does not hold the bank's writes of the next two cycles,
-because a write is seen only by reads issued after it. S2 therefore takes the
+A word read at Accept does not hold the writes that its bank issues in the
+same cycle and the next one, because a write is seen only by reads issued
+after it. S2 therefore takes the
 word from the newest of the bank's last two writes to the same address, and
 from the read data when neither matches. Each write carries the whole word,
 so the newest one holds every earlier change. The address compares are made
@@ -184,8 +185,9 @@ begin during it, so the sweep holds a step only when lookups occupy a bank
 in nearly every cycle of a long run of steps. A 16-bit generation would halve
 the entries a word and double the macros. Eight entries a word would need a
 7-bit generation, whose quarter range of 32 steps is shorter than a lap of
-256 cycles, so a run of short sibling elements could be held. The unit test uses
-``GEN_W = 4`` (eight entries a word) to wrap the generation inside documents.
+256 cycles, so a run of short sibling elements could be held. The unit test
+uses ``GEN_W = 4`` (eight entries a word) to wrap the generation inside
+documents.
 
 After reset every bank writes its words invalid, one a cycle, and
 ``gx_stk_ready`` rises after ``GX_STATES / GX_DBANKS / 4`` cycles: 512 in the
