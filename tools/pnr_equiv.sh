@@ -36,18 +36,6 @@ gatesyn ref --top "$top" $libs --ignore-assertions --findings "$work_dir/in/ref.
 grep -E '^(x|z|undriven|full_case|parallel_case)\b' "$work_dir/in/ref.findings" |
   sed 's/^/equivalence: unknown in the reference: /' || true
 
-# Turn the pulse guard on clocks and clears off for the whole block alone.
-# Its reset synchronizer drives every clear, and under free registers
-# eqcheck finds that register no partner of its own in the golden, so the
-# guard ends in exit 2 (control-hazard). Three runs on the small build's
-# routed netlist ended so, with keep_registered, controls: plain and an
-# explicit reset. Units take their clear from a port and keep the guard.
-control_rule=on
-if [ "$top" = gx_xpf ]; then
-  control_rule=off
-  echo "equivalence: the pulse guard on clocks and clears is off for $top"
-fi
-
 # Write the job and prove it
 cat > "$work_dir/job.yaml" <<JOB
 input_paths:
@@ -58,7 +46,7 @@ verilog_design2_top: '$top'
 liberty_files: [$lib_yaml]
 mode: replace
 golden_x: free
-control_rule: $control_rule
+control_rule: on
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
@@ -67,4 +55,24 @@ log_file: 'equiv.log'
 budget_wall_s: $budget
 JOB
 cd "$work_dir"
-eqcheck --config job.yaml
+code=0
+eqcheck --config job.yaml || code=$?
+
+# Name the verdict by the exit code, as only 0 is a proof
+case $code in
+  0) verdict=equal ;;
+  1) verdict=different ;;
+  2) verdict=undecided ;;
+  *) verdict=refused ;;
+esac
+echo "equivalence: verdict $verdict (eqcheck exit $code)"
+python3 - report.json <<'PY' || echo "equivalence: report.json unreadable"
+import json
+import sys
+report = json.load(open(sys.argv[1]))
+for reason in report.get("reasons", []):
+    print(f"equivalence: reason {reason['code']}: {reason.get('detail', '')}")
+for assumption in report.get("assumes", []):
+    print(f"equivalence: assumes {assumption}")
+PY
+exit $code
