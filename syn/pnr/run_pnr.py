@@ -41,6 +41,10 @@ def text(path):
         return handle.read()
 
 
+def text_or_none(path):
+    return text(path) if os.path.exists(path) else None
+
+
 def synthesize(build, top, folder, args):
     say(f"{top}: synthesis")
     code = run([os.environ["PNR_SYNTH_HOOK"], build, top, folder, SDC],
@@ -61,6 +65,8 @@ def layout(build, top, work, args):
         cells, failures = synthesize(build, top, folder, args)
         if cells is None:
             return {}, failures
+        if args.stop_after == "synthesis":
+            return {"cells": cells}, []
     failures = []
     flow = os.path.join(work, "flow")
     variant = ["DESIGN_NAME=" + top, "DESIGN_NICKNAME=gx_xpf_" + build, "FLOW_VARIANT=" + top]
@@ -73,8 +79,8 @@ def layout(build, top, work, args):
                f"{folder}.flow.log", args.timeout)
     where = lambda kind, name: os.path.join(flow, kind, "asap7", f"gx_xpf_{build}", top, name)
     figures = {}
-    route_log = where("logs", "5_2_route.log")
-    counts = re.findall(r"Number of violations = (\d+)", text(route_log)) if os.path.exists(route_log) else []
+    route_log = text_or_none(where("logs", "5_2_route.log")) or ""
+    counts = re.findall(r"Number of violations = (\d+)", route_log)
     if counts:
         figures["drc"] = int(counts[-1])
         if figures["drc"]:
@@ -83,7 +89,10 @@ def layout(build, top, work, args):
         failures.append("the router gave no violation count")
     if code != 0:
         return figures, failures + [f"the flow ended with {code}, log {folder}.flow.log"]
-    for line in text(where("reports", "6_figures.rpt")).splitlines():
+    report = text_or_none(where("reports", "6_figures.rpt"))
+    if report is None:
+        failures.append("the flow wrote no 6_figures.rpt")
+    for line in (report or "").splitlines():
         match = re.fullmatch(r"(cells|macros|nets|unrouted|(?:setup|hold) (?:WC|BC)) (-?\d+(?:\.\d+)?)", line)
         if not match:
             failures.append(f"unparsed line in 6_figures.rpt: '{line}'")
@@ -97,17 +106,23 @@ def layout(build, top, work, args):
     for name in ("setup WC", "hold BC"):
         if figures.get(name, -1) < 0:
             failures.append(f"{name} slack {figures.get(name)} ps")
-    failures += check_delays(where("results", "6_final.sdc"), folder + "/" + top + ".v")
+    if os.path.exists(where("results", "6_final.sdc")):
+        failures += check_delays(where("results", "6_final.sdc"), folder + "/" + top + ".v")
+    else:
+        failures.append("the flow wrote no 6_final.sdc, so the port delays are unchecked")
     say(f"{top}: equivalence of the routed netlist with the RTL")
     code = run([os.environ["PNR_EQUIV_HOOK"], build, top, where("results", "6_final.v"),
                 f"{folder}/stages", f"{folder}/libs.txt", f"{folder}.equiv", str(args.timeout)],
                f"{folder}.equiv.log", args.timeout + 600)
-    unknowns = re.findall(r"^equivalence: unknown in the reference: (.*)$", text(f"{folder}.equiv.log"), re.M)
-    figures["equivalence"] = "equal" if code == 0 else f"failed ({code})"
-    if "pulse guard on clocks and clears is off" in text(f"{folder}.equiv.log"):
+    equiv_log = text(f"{folder}.equiv.log")
+    unknowns = re.findall(r"^equivalence: unknown in the reference: (.*)$", equiv_log, re.M)
+    verdicts = re.findall(r"^equivalence: verdict (\w+)", equiv_log, re.M)
+    figures["equivalence"] = verdicts[-1] if verdicts else "no verdict"
+    if "pulse guard on clocks and clears is off" in equiv_log:
         figures["equivalence"] += ", no pulse guard"
-    if code != 0:
-        failures.append(f"equivalence ended with {code}, log {folder}.equiv.log")
+    if code != 0 or verdicts[-1:] != ["equal"]:
+        failures.append(f"equivalence ended with {code} and verdict {figures['equivalence']}, "
+                        f"log {folder}.equiv.log")
     failures += [f"unknown value in the reference: {finding}" for finding in unknowns]
     return figures, failures
 
@@ -153,6 +168,8 @@ def main():
     parser.add_argument("--build", required=True, help="small, large or large_pnr")
     parser.add_argument("--units", default="", help="units to lay out, comma-separated, in place of the top")
     parser.add_argument("--split-above", type=int, default=0, help="lay out unit by unit past this many cells")
+    parser.add_argument("--stop-after", choices=["", "synthesis"], default=os.environ.get("PNR_STOP_AFTER", ""),
+                        help="end after synthesis of the blocks, with no layout, timing or equivalence")
     parser.add_argument("--cores", type=int, default=4)
     parser.add_argument("--seed", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=4 * 3600, help="seconds for each step")
@@ -165,32 +182,48 @@ def main():
     if cells is None:
         sys.exit(f"pnr: FAIL {failures[0]}")
     pool = ThreadPoolExecutor(max_workers=1)
-    smoke_run = pool.submit(netlist_test, args.build, work, args)
+    smoke_run = pool.submit(netlist_test, args.build, work, args) if not args.stop_after else None
     failures = []
-    blocks = args.units.split(",") if args.units else ["gx_xpf"]
-    if args.split_above and cells > args.split_above and not args.units:
+    blocks = ["gx_xpf"]
+    if args.split_above and cells > args.split_above:
         say(f"gx_xpf has {cells} cells, over {args.split_above}, so it is laid out unit by unit")
         blocks = UNITS
+    if args.units:
+        blocks = args.units.split(",")
 
     # Lay out each block and print the table
     rows = []
     for top in blocks:
-        figures, block_failures = layout(args.build, top, work, args)
+        started = time.time()
+        try:
+            if args.stop_after and top == "gx_xpf":
+                figures, block_failures = {"cells": cells}, []
+            else:
+                figures, block_failures = layout(args.build, top, work, args)
+        except (OSError, KeyError, ValueError) as error:
+            figures, block_failures = {}, [f"the layout run stopped: {error!r}"]
+        figures["minutes"] = (time.time() - started) / 60
+        say(f"{top}: done in {figures['minutes']:.1f} min, {len(block_failures)} failures")
         rows.append((top, figures))
         failures += [(top, f) for f in block_failures]
         for failure in block_failures:
             say(f"{top}: FAIL {failure}")
-    smoke, smoke_failures = smoke_run.result()
+    smoke, smoke_failures = smoke_run.result() if smoke_run else ("not run", [])
     failures += [("gx_xpf", f) for f in smoke_failures]
-    print(f"\n{'block':8} {'cells':>7} {'macros':>6} {'unrouted':>8} {'drc':>5} {'setup WC':>9} {'hold BC':>8}  "
-          f"equivalence (slack in ps)")
+    print(f"\n{'block':8} {'cells':>7} {'macros':>6} {'unrouted':>8} {'drc':>5} {'setup WC':>9} {'hold BC':>8} "
+          f"{'minutes':>7}  equivalence (slack in ps)")
     for top, figures in rows:
         show = lambda key, form="{:.0f}": form.format(figures[key]) if key in figures else "-"
         print(f"{top:8} {show('cells'):>7} {show('macros'):>6} {show('unrouted'):>8} {show('drc'):>5} "
-              f"{show('setup WC', '{:.1f}'):>9} {show('hold BC', '{:.1f}'):>8}  {figures.get('equivalence', '-')}")
+              f"{show('setup WC', '{:.1f}'):>9} {show('hold BC', '{:.1f}'):>8} {show('minutes', '{:.1f}'):>7}  "
+              f"{figures.get('equivalence', '-')}")
     print(f"gx_xpf synthesized netlist: {cells} cells, smoke test from unknown state: {smoke}")
     for top, failure in failures:
         print(f"pnr: FAIL {top}: {failure}")
+    if args.stop_after:
+        print(f"pnr: INCOMPLETE, stopped after {args.stop_after} of {len(rows)} blocks; no layout, timing, "
+              f"equivalence or netlist test was run")
+        sys.exit(1 if failures else 2)
     print(f"pnr: {len(blocks)} blocks, {len(failures)} failures")
     sys.exit(1 if failures else 0)
 
