@@ -36,22 +36,6 @@ gatesyn ref --top "$top" $libs --ignore-assertions --findings "$work_dir/in/ref.
 grep -E '^(x|z|undriven|full_case|parallel_case)\b' "$work_dir/in/ref.findings" |
   sed 's/^/equivalence: unknown in the reference: /' || true
 
-# Pair the registers one to one in the whole block. Its reset
-# synchronizer drives every clear, and the pulse guard needs a partner of
-# the same polarity for that register. Every flip-flop of the kit with an
-# asynchronous set or clear stores the complement of its data, so the guard
-# finds none under free registers and ends in exit 2 (control-hazard).
-# Paired registers may hold the complement of their partner, and synthesis
-# keeps every register that is read for this. Units take their clear from
-# a port and keep free registers.
-registers="mode: replace"
-if [ "$top" = gx_xpf ]; then
-  registers="registers: paired
-polarity: either
-controls: plain"
-  echo "equivalence: registers paired one to one in $top"
-fi
-
 # Write the job and prove it
 cat > "$work_dir/job.yaml" <<JOB
 input_paths:
@@ -60,7 +44,7 @@ input_paths:
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$lib_yaml]
-$registers
+mode: replace
 golden_x: free
 control_rule: on
 coarse_cells: true
