@@ -2,6 +2,7 @@
 """Layout of one build, whole or unit by unit, with its checks and table"""
 
 import argparse
+import fcntl
 import os
 import re
 import shutil
@@ -176,6 +177,13 @@ def main():
     args = parser.parse_args()
     work = os.path.join(ROOT, "build", "pnr", args.build)
     os.makedirs(work, exist_ok=True)
+
+    # Refuse a second run on the same folder, whose flow would overwrite this one
+    lock = open(os.path.join(work, ".lock"), "w")
+    try:
+        fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
+    except OSError:
+        sys.exit(f"pnr: FAIL another layout run holds {work}")
 
     # Synthesize the top, test its netlist, and pick the blocks
     cells, failures = synthesize(args.build, "gx_xpf", os.path.join(work, "gx_xpf"), args)
