@@ -65,9 +65,9 @@ synth:
 coverage:
 	python3 dv/coverage/run_coverage.py --jobs $(JOBS) --first '$(TEST_FIRST)'
 
-# Proofs of the properties that simulation misses most easily
+# Proofs of the properties that simulation misses most easily, JOBS proofs at a time
 formal:
-	python3 dv/formal/run_formal.py
+	python3 dv/formal/run_formal.py --jobs $(JOBS)
 
 # Layout of the small build whole, and of the large build at reduced sizes
 # whole or, past 40,000 cells, unit by unit (PNR_BUILD=large_pnr)

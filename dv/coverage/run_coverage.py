@@ -5,6 +5,7 @@ import argparse
 import math
 import os
 import re
+import resource
 import shlex
 import shutil
 import subprocess
@@ -46,20 +47,23 @@ def run_logged(command, log_path, timeout=None):
 
 # Models and runs
 
-def build_model(key, args):
+def build_model(key, args, jobs):
     build, top, lists = key
     tag = "_".join(os.path.basename(item).split(".")[0].lstrip("@") for item in lists)
     obj_dir = os.path.join(args.build_dir, build, "obj", f"{top}_{tag}")
     os.makedirs(obj_dir, exist_ok=True)
     # Compile unit testbenches unoptimized, because their runs take seconds and an optimized
-    # compile costs several times the CPU time
+    # compile costs several times the CPU time. The top-level models optimize only the code
+    # that runs every cycle, and leave the constructors and coverage tables at -O0.
+    speed = "-O2" if top == TOP_BENCH else "-O0"
     command = ["verilator", "--binary", "--timing", "--coverage-line", "--coverage-user",
-               "--assert", "-O2", "-CFLAGS", "-O2" if top == TOP_BENCH else "-O0",
+               "--assert", "-O2", "-MAKEFLAGS", f"OPT_FAST={speed}",
+               "-MAKEFLAGS", f"OPT_GLOBAL={speed}", "-MAKEFLAGS", "OPT_SLOW=-O0",
                "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "--output-split-cfuncs", "2000", "--top-module", top, "-Mdir", obj_dir,
-               "-o", "V" + top, "-j", str(args.build_jobs)]
+               "-o", "V" + top, "-j", str(jobs)]
     command += regress.expand_lists({"build": build, "lists": list(lists)})
-    say(f"build {build} {top}: started")
+    say(f"build {build} {top}: started, {jobs} compile jobs")
     began = time.time()
     code = run_logged(command, obj_dir + ".log")
     binary = os.path.join(obj_dir, "V" + top)
@@ -114,25 +118,39 @@ def run_test(test, binary, args, known):
 
 
 def build_and_run(tests, args, known):
-    """Build every model, the top-level ones first, and start each test once its model is built."""
+    """Build every model, the top-level ones first, and start each test once its model is built.
+
+    The model of the first test is built alone with every compile job, because that test is
+    the longest and its build and run set the length of the whole run.
+    """
     groups = {}
     for test in tests:
         groups.setdefault((test["build"], test["top"], tuple(test["lists"])), []).append(test)
     failures = []
     runs = []
     with ThreadPoolExecutor(max_workers=args.jobs) as runners:
-        def build_then_queue(key):
+        def build_then_queue(key, jobs):
             try:
-                binary = build_model(key, args)
+                binary = build_model(key, args, jobs)
             except (Failure, OSError) as error:
                 failures.append(str(error))
                 say(f"FAIL  {error}")
                 return
             runs.extend(runners.submit(run_test, t, binary, args, known) for t in groups[key])
 
+        order = sorted(groups, key=lambda k: (k[1] != TOP_BENCH, k))
+        if args.first:
+            lead = [k for k in order if any(re.search(args.first, t["name"]) for t in groups[k])]
+            order = lead[:1] + [k for k in order if k not in lead[:1]]
+            if lead:
+                # Report the CPU time of this build, which runs alone in this process
+                before = resource.getrusage(resource.RUSAGE_CHILDREN)
+                build_then_queue(order.pop(0), args.jobs)
+                after = resource.getrusage(resource.RUSAGE_CHILDREN)
+                say(f"first build used {after.ru_utime - before.ru_utime:.0f} s of user CPU "
+                    f"and {after.ru_stime - before.ru_stime:.0f} s of system CPU")
         with ThreadPoolExecutor(max_workers=args.parallel_builds) as builders:
-            order = sorted(groups, key=lambda k: (k[1] != TOP_BENCH, k))
-            list(builders.map(build_then_queue, order))
+            list(builders.map(lambda key: build_then_queue(key, args.build_jobs), order))
         results = [future.result() for future in as_completed(runs)]
     return results, failures
 
