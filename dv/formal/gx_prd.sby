@@ -7,9 +7,9 @@ cover
 events: mode bmc
 events: depth 16
 match: mode bmc
-match: depth 16
+match: depth 23
 cover: mode cover
-cover: depth 16
+cover: depth 12
 
 [engines]
 events: abc bmc3
@@ -23,6 +23,7 @@ flatten
 techmap t:$shiftx
 setundef -anyseq
 events: chformal -remove c:u_gx_prd_props.value_entry_stored c:u_gx_prd_props.preds_within_limit c:u_gx_prd_props.preds_per_attribute c:u_gx_prd_props.pred_matches_entry
+cover: chformal -remove -assert
 match: chformal -remove c:u_gx_prd_props.te_held c:u_gx_prd_props.te_kind_known c:u_gx_prd_props.event_expected c:u_gx_prd_props.event_in_order c:u_gx_prd_props.nothing_lost
 
 [files]
