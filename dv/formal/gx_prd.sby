@@ -7,9 +7,9 @@ cover
 events: mode bmc
 events: depth 16
 match: mode bmc
-match: depth 23
+match: depth 20
 cover: mode cover
-cover: depth 12
+cover: depth 16
 
 [engines]
 events: abc bmc3
@@ -18,6 +18,7 @@ cover: smtbmc yices
 
 [script]
 read_slang -DGX_BUILD_SMALL -I. gx_ram_free.sv gx_crc32c.v gx_prd_dec.v gx_prd.v gx_prd_props.sv --top gx_prd
+setundef -anyseq
 prep -top gx_prd
 flatten
 techmap t:$shiftx

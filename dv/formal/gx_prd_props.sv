@@ -379,7 +379,8 @@ module gx_prd_props #(
       !(pred_out && starts_out == witness_tag && gx_prd_te_pred == witness_pred) ||
       witness_tag_entry);
 
-  // Reach a compare against the witness entry and a document end after an exception
+  // Reach a compare against the witness entry, the witness predicate sent, and a document end
+  // after an exception
   logic exc_out = 1'b0;
   always @(posedge clk) begin
     if (event_out) exc_out <= gx_prd_te_kind == TE_EXC;
@@ -387,6 +388,10 @@ module gx_prd_props #(
 
   witness_entry_read :
   cover property (@(posedge clk) read_2 && read_addr_2 == witness_pred);
+
+  witness_pred_sent :
+  cover property (@(posedge clk) pred_out && gx_prd_te_pred == witness_pred && witness_tag_entry &&
+                  starts_out == witness_tag);
 
   doc_end_after_exc :
   cover property (@(posedge clk) event_out && gx_prd_te_kind == TE_DOC_END && exc_out);
