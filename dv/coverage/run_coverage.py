@@ -150,7 +150,9 @@ def build_and_run(tests, args, known):
                 say(f"first build used {after.ru_utime - before.ru_utime:.0f} s of user CPU "
                     f"and {after.ru_stime - before.ru_stime:.0f} s of system CPU")
         with ThreadPoolExecutor(max_workers=args.parallel_builds) as builders:
-            list(builders.map(lambda key: build_then_queue(key, args.build_jobs), order))
+            # Give the other top-level model as many compile jobs, because its tests wait for it
+            list(builders.map(lambda key: build_then_queue(
+                key, args.jobs if key[1] == TOP_BENCH else args.build_jobs), order))
         results = [future.result() for future in as_completed(runs)]
     return results, failures
 
