@@ -433,5 +433,10 @@ harness ties to zero before the solver sees them. With
 tag stack (``gx_sym_prove``) passed in 199 s, and the cover task
 (``gx_sym_cover``) reached the read-back compare at step 11, a decided end tag
 that matches at step 4 and a document end after an exception at step 3, in
-502 s. The end-tag compare (``gx_sym_etag``) is bounded at 15 cycles on the
-SMT engine.
+502 s. The end-tag compare (``gx_sym_etag``) is bounded at 13 cycles on the
+SMT engine, down from 15, and passed in 1,166 s. With the wider entry a
+15-cycle run found no counterexample in its first 13 steps in 20 minutes and
+then spent more than four minutes on the next one, so it could not finish
+within the runner's 30-minute limit, and the bit-level engine was slower
+still. The cover task reaches the read-back compare at step 11, so 13 cycles
+still include one read-back.

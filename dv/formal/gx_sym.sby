@@ -6,7 +6,7 @@ cover
 [options]
 prove: mode prove
 etag: mode bmc
-etag: depth 15
+etag: depth 13
 cover: mode cover
 cover: depth 20
 
