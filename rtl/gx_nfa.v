@@ -207,7 +207,23 @@ module gx_nfa (
   reg gx_nfa_is_wvalid_q;
   reg [SPW-1:0] gx_nfa_is_mask_q;
   reg [SPW*GX_STATE_W-1:0] gx_nfa_is_states_q;
+  reg [SPW*GX_TBKT_W-1:0] gx_nfa_is_bkts_q;
   reg gx_nfa_is_last_q;
+
+  // Streamed parent words carry their dedup marks until the stack's verdict
+  reg gx_nfa_is_pend_q;
+  reg [SPW-1:0] gx_nfa_is_marks_q;
+  reg [2:0] gx_nfa_is_tag_q;
+  wire gx_nfa_dv_valid = 1'b0;
+  wire [2:0] gx_nfa_dv_tag = 3'd0;
+  wire [SPW-1:0] gx_nfa_dv_dup = {SPW{1'b0}};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_nfa_is_pend_q <= 1'b0;
+      gx_nfa_is_marks_q <= {SPW{1'b0}};
+      gx_nfa_is_tag_q <= 3'd0;
+    end
+  end
 
   // Back signals seen by the front
   wire gx_nfa_bq_room;
@@ -350,7 +366,14 @@ module gx_nfa (
           .rst_n              (rst_n),
           .gx_nfa_iq_want     (gx_nfa_iq_want[gl]),
           .gx_nfa_iq_states   (gx_nfa_is_states_q),
+          .gx_nfa_iq_bkts     (gx_nfa_is_bkts_q),
           .gx_nfa_iq_step     (gx_nfa_is_step_q),
+          .gx_nfa_iq_pend     (gx_nfa_is_pend_q),
+          .gx_nfa_iq_marks    (gx_nfa_is_marks_q),
+          .gx_nfa_iq_tag      (gx_nfa_is_tag_q),
+          .gx_nfa_dv_valid    (gx_nfa_dv_valid),
+          .gx_nfa_dv_tag      (gx_nfa_dv_tag),
+          .gx_nfa_dv_dup      (gx_nfa_dv_dup),
           .gx_nfa_iq_push     (gx_nfa_is_take),
           .gx_nfa_iq_ready    (gx_nfa_iq_ready[gl]),
           .gx_nfa_ctx_sym     (gx_nfa_ctx_sym),
@@ -490,6 +513,49 @@ module gx_nfa (
   always @(posedge clk) begin
     if (gx_nfa_is_load && gx_nfa_pc_fill_q && !gx_nfa_pc_count_q[PC_IW])
       gx_nfa_pc_words_q[gx_nfa_pc_count_q[PC_IW-1:0]] <= gx_nfa_pw_word;
+  end
+
+  // Hash each state of the next word with its step's element symbol, so that a lane reads
+  // the state's header and bucket in the same cycle
+  function [GX_TBKT_W-1:0] gx_nfa_bucket_of;
+    input [15:0] state;
+    input [15:0] symbol;
+    reg [31:0] crc;
+    reg [31:0] data;
+    integer n;
+    begin
+      crc  = 32'hFFFF_FFFF;
+      data = {symbol, state};
+      for (n = 0; n < 32; n = n + 1) begin
+        crc = (crc[0] ^ data[n]) ? ((crc >> 1) ^ 32'h82F6_3B78) : (crc >> 1);
+      end
+      crc = ~crc;
+      gx_nfa_bucket_of = crc[GX_TBKT_W-1:0];
+    end
+  endfunction
+
+  reg [SPW*GX_STATE_W-1:0] gx_nfa_nx_states;
+  reg [GX_SYM_W-1:0] gx_nfa_nx_sym;
+  reg [SPW*GX_TBKT_W-1:0] gx_nfa_nx_bkts;
+  wire gx_nfa_nx_write = (gx_nfa_launch && (gx_nfa_fr_depth_q == {GX_DEPTH_W{1'b0}} ||
+      gx_nfa_pc_hit)) || gx_nfa_is_load || gx_nfa_pc_load;
+  always @* begin
+    gx_nfa_nx_sym = gx_nfa_launch ? gx_nfa_ev_sym : gx_nfa_pb_sym_q[gx_nfa_is_step_q];
+    if (gx_nfa_launch)
+      gx_nfa_nx_states = (gx_nfa_fr_depth_q == {GX_DEPTH_W{1'b0}}) ?
+          {{(SPW - 1) * GX_STATE_W{1'b0}}, gx_csr_start_state} : gx_nfa_pc_states0;
+    else if (gx_nfa_is_load) gx_nfa_nx_states = gx_stk_pw_states;
+    else gx_nfa_nx_states = gx_nfa_pc_states;
+    for (i = 0; i < SPW; i = i + 1)
+    gx_nfa_nx_bkts[i*GX_TBKT_W+:GX_TBKT_W] = gx_nfa_bucket_of(
+        {{(16 - GX_STATE_W) {1'b0}}, gx_nfa_nx_states[i*GX_STATE_W+:GX_STATE_W]},
+        {{(16 - GX_SYM_W) {1'b0}}, gx_nfa_nx_sym}
+    );
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gx_nfa_is_bkts_q <= {SPW * GX_TBKT_W{1'b0}};
+    else if (gx_nfa_nx_write) gx_nfa_is_bkts_q <= gx_nfa_nx_bkts;
   end
 
   // Front and issue registers

@@ -4,7 +4,14 @@ module gx_nfa_lane (
     rst_n,
     gx_nfa_iq_want,
     gx_nfa_iq_states,
+    gx_nfa_iq_bkts,
     gx_nfa_iq_step,
+    gx_nfa_iq_pend,
+    gx_nfa_iq_marks,
+    gx_nfa_iq_tag,
+    gx_nfa_dv_valid,
+    gx_nfa_dv_tag,
+    gx_nfa_dv_dup,
     gx_nfa_iq_push,
     gx_nfa_iq_ready,
     gx_nfa_ctx_sym,
@@ -54,13 +61,22 @@ module gx_nfa_lane (
   localparam HOP_W = 6;
   localparam PEND_W = 6;
   localparam HA_W = GX_STATE_W - GX_NBANK_W;
-  localparam PQ_W = STEP_W + GX_STATE_W + 4 * GX_TGT_W + 2 + 2 * GX_TBKT_W;
+  localparam PQ_W = STEP_W + GX_STATE_W + GX_TBKT_W;
+  localparam TAG_W = 3;
+  localparam SLOT_IW = (SPW >= 8) ? 3 : (SPW >= 4) ? 2 : 1;
 
   input wire clk;
   input wire rst_n;
   input wire [SPW-1:0] gx_nfa_iq_want;
   input wire [SPW*GX_STATE_W-1:0] gx_nfa_iq_states;
+  input wire [SPW*GX_TBKT_W-1:0] gx_nfa_iq_bkts;
   input wire [STEP_W-1:0] gx_nfa_iq_step;
+  input wire gx_nfa_iq_pend;
+  input wire [SPW-1:0] gx_nfa_iq_marks;
+  input wire [TAG_W-1:0] gx_nfa_iq_tag;
+  input wire gx_nfa_dv_valid;
+  input wire [TAG_W-1:0] gx_nfa_dv_tag;
+  input wire [SPW-1:0] gx_nfa_dv_dup;
   input wire gx_nfa_iq_push;
   output wire gx_nfa_iq_ready;
   input wire [NSTEP*GX_SYM_W-1:0] gx_nfa_ctx_sym;
@@ -91,9 +107,15 @@ module gx_nfa_lane (
   integer k;
   genvar gb;
 
-  // Issue queue: every state of a parent word that belongs to this lane in one cycle
+  // Issue queue: every state of a parent word that belongs to this lane in one cycle, with
+  // the bucket of its element symbol
   reg [GX_STATE_W-1:0] gx_nfa_iq_state_q[0:IQ_DEPTH-1];
+  reg [GX_TBKT_W-1:0] gx_nfa_iq_bkt_q[0:IQ_DEPTH-1];
   reg [STEP_W-1:0] gx_nfa_iq_step_q[0:IQ_DEPTH-1];
+  reg [IQ_DEPTH-1:0] gx_nfa_iq_pend_q;
+  reg [IQ_DEPTH-1:0] gx_nfa_iq_dead_q;
+  reg [TAG_W-1:0] gx_nfa_iq_tag_q[0:IQ_DEPTH-1];
+  reg [SLOT_IW-1:0] gx_nfa_iq_pos_q[0:IQ_DEPTH-1];
   reg [IQ_IW:0] gx_nfa_iq_count_q;
   reg [IQ_IW-1:0] gx_nfa_iq_rd_q, gx_nfa_iq_wr_q;
   reg [IQ_IW:0] gx_nfa_iq_all;
@@ -102,18 +124,42 @@ module gx_nfa_lane (
   reg [SPW-1:0] gx_nfa_iq_write;
   reg [SPW-1:0] gx_nfa_iq_first;
   reg [GX_STATE_W-1:0] gx_nfa_byp_state;
+  reg [GX_TBKT_W-1:0] gx_nfa_byp_bkt;
+  reg [SLOT_IW-1:0] gx_nfa_byp_pos;
   wire gx_nfa_iq_empty = gx_nfa_iq_count_q == {(IQ_IW + 1) {1'b0}};
   wire gx_nfa_byp;
 
-  // A state can skip the empty queue and go straight to the header read
+  // Verdict of the stack's dedup for a marked state that is still on its way
+  function gx_nfa_cancel_of;
+    input pend;
+    input [TAG_W-1:0] tag;
+    input [SLOT_IW-1:0] pos;
+    input dv_valid;
+    input [TAG_W-1:0] dv_tag;
+    input [SPW-1:0] dv_dup;
+    integer n;
+    begin
+      gx_nfa_cancel_of = 1'b0;
+      for (n = 0; n < SPW; n = n + 1)
+      if (pend && dv_valid && dv_tag == tag && pos == n[SLOT_IW-1:0] && dv_dup[n])
+        gx_nfa_cancel_of = 1'b1;
+    end
+  endfunction
+  wire gx_nfa_dv_here = gx_nfa_dv_valid;
+
+  // Let a state skip the empty queue and go straight to the header read
   always @* begin
     gx_nfa_iq_first  = {SPW{1'b0}};
     gx_nfa_byp_state = {GX_STATE_W{1'b0}};
+    gx_nfa_byp_bkt   = {GX_TBKT_W{1'b0}};
+    gx_nfa_byp_pos   = {SLOT_IW{1'b0}};
     for (i = SPW - 1; i >= 0; i = i - 1) begin
       if (gx_nfa_iq_want[i]) begin
         gx_nfa_iq_first = {SPW{1'b0}};
         gx_nfa_iq_first[i] = 1'b1;
         gx_nfa_byp_state = gx_nfa_iq_states[i*GX_STATE_W+:GX_STATE_W];
+        gx_nfa_byp_bkt = gx_nfa_iq_bkts[i*GX_TBKT_W+:GX_TBKT_W];
+        gx_nfa_byp_pos = i[SLOT_IW-1:0];
       end
     end
     gx_nfa_iq_write = gx_nfa_iq_want & ~(gx_nfa_byp ? gx_nfa_iq_first : {SPW{1'b0}});
@@ -127,215 +173,75 @@ module gx_nfa_lane (
   end
   assign gx_nfa_iq_ready = {1'b0, gx_nfa_iq_count_q} + {1'b0, gx_nfa_iq_all} <= IQ_DEPTH;
 
+  // Head of the lane input
+  wire gx_nfa_iq_pop;
+  wire [GX_STATE_W-1:0] gx_nfa_in_state = gx_nfa_iq_empty ? gx_nfa_byp_state :
+      gx_nfa_iq_state_q[gx_nfa_iq_rd_q];
+  wire [GX_TBKT_W-1:0] gx_nfa_in_bkt = gx_nfa_iq_empty ? gx_nfa_byp_bkt :
+      gx_nfa_iq_bkt_q[gx_nfa_iq_rd_q];
+  wire [STEP_W-1:0] gx_nfa_in_step = gx_nfa_iq_empty ? gx_nfa_iq_step :
+      gx_nfa_iq_step_q[gx_nfa_iq_rd_q];
+  wire gx_nfa_in_pend = gx_nfa_iq_empty ? (gx_nfa_iq_pend && gx_nfa_iq_marks[gx_nfa_byp_pos]) :
+      gx_nfa_iq_pend_q[gx_nfa_iq_rd_q];
+  wire gx_nfa_in_dead = gx_nfa_iq_empty ? 1'b0 : gx_nfa_iq_dead_q[gx_nfa_iq_rd_q];
+  wire [TAG_W-1:0] gx_nfa_in_tag = gx_nfa_iq_empty ? gx_nfa_iq_tag : gx_nfa_iq_tag_q[gx_nfa_iq_rd_q];
+  wire [SLOT_IW-1:0] gx_nfa_in_pos = gx_nfa_iq_empty ? gx_nfa_byp_pos :
+      gx_nfa_iq_pos_q[gx_nfa_iq_rd_q];
+
+  // Write the queue, and apply a verdict to every entry still waiting for one
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_nfa_iq_pend_q <= {IQ_DEPTH{1'b0}};
+      gx_nfa_iq_dead_q <= {IQ_DEPTH{1'b0}};
+    end else begin
+      for (k = 0; k < IQ_DEPTH; k = k + 1) begin
+        if (gx_nfa_cancel_of(
+                gx_nfa_iq_pend_q[k],
+                gx_nfa_iq_tag_q[k],
+                gx_nfa_iq_pos_q[k],
+                gx_nfa_dv_here,
+                gx_nfa_dv_tag,
+                gx_nfa_dv_dup
+            ))
+          gx_nfa_iq_dead_q[k] <= 1'b1;
+        if (gx_nfa_dv_here && gx_nfa_dv_tag == gx_nfa_iq_tag_q[k]) gx_nfa_iq_pend_q[k] <= 1'b0;
+      end
+      for (i = 0; i < SPW; i = i + 1) begin
+        if (gx_nfa_iq_push && gx_nfa_iq_write[i]) begin
+          gx_nfa_iq_pend_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_pend && gx_nfa_iq_marks[i] &&
+              !(gx_nfa_dv_here && gx_nfa_dv_tag == gx_nfa_iq_tag);
+          gx_nfa_iq_dead_q[gx_nfa_iq_slot[i]] <= gx_nfa_cancel_of(
+              gx_nfa_iq_pend && gx_nfa_iq_marks[i],
+              gx_nfa_iq_tag,
+              i[SLOT_IW-1:0],
+              gx_nfa_dv_here,
+              gx_nfa_dv_tag,
+              gx_nfa_dv_dup
+          );
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     for (i = 0; i < SPW; i = i + 1) begin
       if (gx_nfa_iq_push && gx_nfa_iq_write[i]) begin
         gx_nfa_iq_state_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_states[i*GX_STATE_W+:GX_STATE_W];
-        gx_nfa_iq_step_q[gx_nfa_iq_slot[i]]  <= gx_nfa_iq_step;
+        gx_nfa_iq_bkt_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_bkts[i*GX_TBKT_W+:GX_TBKT_W];
+        gx_nfa_iq_step_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_step;
+        gx_nfa_iq_tag_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_tag;
+        gx_nfa_iq_pos_q[gx_nfa_iq_slot[i]] <= i[SLOT_IW-1:0];
       end
     end
   end
 
-  // Header read
-  reg gx_nfa_h1_v, gx_nfa_h2_v;
-  reg [GX_STATE_W-1:0] gx_nfa_h1_state, gx_nfa_h2_state;
-  reg [STEP_W-1:0] gx_nfa_h1_step, gx_nfa_h2_step;
+  // Probe queue, which holds the wildcard probes that follow a header
   reg [3:0] gx_nfa_pq_count_q;
-  wire [4:0] gx_nfa_pq_used = {1'b0, gx_nfa_pq_count_q} + gx_nfa_h1_v + gx_nfa_h2_v;
-  wire gx_nfa_in_room = gx_nfa_pq_used < PQ_DEPTH;
-  assign gx_nfa_byp = gx_nfa_iq_empty && gx_nfa_iq_push && gx_nfa_iq_want != {SPW{1'b0}} &&
-      gx_nfa_in_room;
-  wire gx_nfa_in_fire = (!gx_nfa_iq_empty && gx_nfa_in_room) || gx_nfa_byp;
-  wire gx_nfa_iq_pop = !gx_nfa_iq_empty && gx_nfa_in_room;
-  wire [GX_STATE_W-1:0] gx_nfa_in_state = gx_nfa_iq_empty ? gx_nfa_byp_state :
-      gx_nfa_iq_state_q[gx_nfa_iq_rd_q];
-  wire [STEP_W-1:0] gx_nfa_in_step = gx_nfa_iq_empty ? gx_nfa_iq_step :
-      gx_nfa_iq_step_q[gx_nfa_iq_rd_q];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gx_nfa_iq_count_q <= {(IQ_IW + 1) {1'b0}};
-      gx_nfa_iq_rd_q <= {IQ_IW{1'b0}};
-      gx_nfa_iq_wr_q <= {IQ_IW{1'b0}};
-    end else begin
-      gx_nfa_iq_count_q <= gx_nfa_iq_count_q + (gx_nfa_iq_push ? gx_nfa_iq_n : {(IQ_IW + 1) {1'b0}}) -
-          {{IQ_IW{1'b0}}, gx_nfa_iq_pop};
-      if (gx_nfa_iq_push) gx_nfa_iq_wr_q <= gx_nfa_iq_wr_q + gx_nfa_iq_n[IQ_IW-1:0];
-      if (gx_nfa_iq_pop) gx_nfa_iq_rd_q <= gx_nfa_iq_rd_q + 1'b1;
-    end
-  end
-
-  // Banks of this lane
-  wire [GX_HDR_W-1:0] gx_nfa_hdr_rdata[0:BANKS-1];
-  wire [GX_TBUCKET_W-1:0] gx_nfa_bkt_rdata[0:BANKS-1];
-  wire [GX_HDR_W-1:0] gx_nfa_hdr;
-  wire [GX_TBUCKET_W-1:0] gx_nfa_bucket;
-  wire gx_nfa_bkt_re;
-  wire [GX_TBKT_W-1:0] gx_nfa_bkt_addr;
-  wire gx_nfa_bkt_bank;
-  wire gx_nfa_in_bank = (BANKS == 2) ? gx_nfa_in_state[LANE_W] : 1'b0;
-
-  generate
-    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
-      wire gx_nfa_lt_here = gx_nfa_lt_req && (BANKS == 1 || gx_nfa_lt_bank == gb[0]);
-      gx_ram_1rw #(
-          .DEPTH(GX_STATES / GX_NBANKS),
-          .WIDTH(GX_HDR_W),
-          .AW   (HA_W)
-      ) u_hdr (
-          .clk(clk),
-          .req((gx_nfa_lt_here && !gx_nfa_lt_trans) || (gx_nfa_in_fire && gx_nfa_in_bank == gb[0])),
-          .we(gx_nfa_lt_req && gx_nfa_lt_we),
-          .addr(gx_nfa_lt_req ? gx_nfa_lt_row[HA_W-1:0] : gx_nfa_in_state[GX_STATE_W-1:GX_NBANK_W]),
-          .wdata(gx_nfa_lt_wdata[GX_HDR_W-1:0]),
-          .rdata(gx_nfa_hdr_rdata[gb])
-      );
-      gx_ram_1rw #(
-          .DEPTH(GX_TBKT),
-          .WIDTH(GX_TBUCKET_W),
-          .AW   (GX_TBKT_W)
-      ) u_trans (
-          .clk(clk),
-          .req((gx_nfa_lt_here && gx_nfa_lt_trans) || (gx_nfa_bkt_re && gx_nfa_bkt_bank == gb[0])),
-          .we(gx_nfa_lt_req && gx_nfa_lt_we),
-          .addr(gx_nfa_lt_req ? gx_nfa_lt_row[GX_TBKT_W-1:0] : gx_nfa_bkt_addr),
-          .wdata(gx_nfa_lt_wdata),
-          .rdata(gx_nfa_bkt_rdata[gb])
-      );
-    end
-  endgenerate
-
-  // Table read data select
-  reg gx_nfa_lt_trans_s1, gx_nfa_lt_trans_s2;
-  always @(posedge clk) begin
-    gx_nfa_lt_trans_s1 <= gx_nfa_lt_trans;
-    gx_nfa_lt_trans_s2 <= gx_nfa_lt_trans_s1;
-  end
-
-  // Select the bank of a table read
-  wire [GX_HDR_W-1:0] gx_nfa_lt_hdr;
-  wire [GX_TBUCKET_W-1:0] gx_nfa_lt_bkt;
-  generate
-    if (BANKS == 2) begin : g_lt2
-      reg gx_nfa_lt_bank_s1, gx_nfa_lt_bank_s2;
-      always @(posedge clk) begin
-        gx_nfa_lt_bank_s1 <= gx_nfa_lt_bank;
-        gx_nfa_lt_bank_s2 <= gx_nfa_lt_bank_s1;
-      end
-      assign gx_nfa_lt_hdr = gx_nfa_lt_bank_s2 ? gx_nfa_hdr_rdata[1] : gx_nfa_hdr_rdata[0];
-      assign gx_nfa_lt_bkt = gx_nfa_lt_bank_s2 ? gx_nfa_bkt_rdata[1] : gx_nfa_bkt_rdata[0];
-    end else begin : g_lt1
-      assign gx_nfa_lt_hdr = gx_nfa_hdr_rdata[0];
-      assign gx_nfa_lt_bkt = gx_nfa_bkt_rdata[0];
-    end
-  endgenerate
-  assign gx_nfa_lt_rdata = gx_nfa_lt_trans_s2 ? gx_nfa_lt_bkt :
-      {{(GX_TBUCKET_W - GX_HDR_W) {1'b0}}, gx_nfa_lt_hdr};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gx_nfa_h1_v <= 1'b0;
-      gx_nfa_h2_v <= 1'b0;
-    end else begin
-      gx_nfa_h1_v <= gx_nfa_in_fire;
-      gx_nfa_h2_v <= gx_nfa_h1_v;
-    end
-  end
-
-  // Hash both probe keys
-  function [GX_TBKT_W-1:0] gx_nfa_bucket_of;
-    input [15:0] state;
-    input [15:0] symbol;
-    reg [31:0] crc;
-    reg [31:0] data;
-    integer n;
-    begin
-      crc  = 32'hFFFF_FFFF;
-      data = {symbol, state};
-      for (n = 0; n < 32; n = n + 1) begin
-        crc = (crc[0] ^ data[n]) ? ((crc >> 1) ^ 32'h82F6_3B78) : (crc >> 1);
-      end
-      crc = ~crc;
-      gx_nfa_bucket_of = crc[GX_TBKT_W-1:0];
-    end
-  endfunction
-
-  // Hash while the header is read, because the keys need only the state
-  wire [GX_SYM_W-1:0] gx_nfa_h1_sym = gx_nfa_ctx_sym[gx_nfa_h1_step*GX_SYM_W+:GX_SYM_W];
-  wire [15:0] gx_nfa_h1_s16 = {{(16 - GX_STATE_W) {1'b0}}, gx_nfa_h1_state};
-  reg [GX_TBKT_W-1:0] gx_nfa_h2_bkt_n, gx_nfa_h2_bkt_w;
-  always @(posedge clk) begin
-    gx_nfa_h1_state <= gx_nfa_in_state;
-    gx_nfa_h1_step  <= gx_nfa_in_step;
-    gx_nfa_h2_state <= gx_nfa_h1_state;
-    gx_nfa_h2_step  <= gx_nfa_h1_step;
-    gx_nfa_h2_bkt_n <= gx_nfa_bucket_of(gx_nfa_h1_s16, {{(16 - GX_SYM_W) {1'b0}}, gx_nfa_h1_sym});
-    gx_nfa_h2_bkt_w <= gx_nfa_bucket_of(gx_nfa_h1_s16, GX_SYM_WILD);
-  end
-
-  // Decode the header
-  wire [GX_SYM_W-1:0] gx_nfa_h2_sym = gx_nfa_ctx_sym[gx_nfa_h2_step*GX_SYM_W+:GX_SYM_W];
-  wire gx_nfa_h2_pany = |gx_nfa_ctx_pvalid[gx_nfa_h2_step*NPRED+:NPRED];
-  wire [4*GX_TGT_W-1:0] gx_nfa_h2_direct = {
-    gx_nfa_hdr[GX_HDR_DESC+:GX_TGT_W],
-    gx_nfa_hdr[GX_HDR_WILD_B+:GX_TGT_W],
-    gx_nfa_hdr[GX_HDR_WILD_A+:GX_TGT_W],
-    gx_nfa_h2_state,
-    1'b1,
-    gx_nfa_hdr[GX_HDR_SELF]
-  };
-  wire gx_nfa_h2_pn = gx_nfa_hdr[GX_HDR_NAMED] && gx_nfa_h2_sym < GX_SYM_UNKNOWN;
-  wire gx_nfa_h2_pw = gx_nfa_hdr[GX_HDR_PWILD] && gx_nfa_h2_pany;
-
-  // Probe queue
-  reg [PQ_W-1:0] gx_nfa_pq_q[0:PQ_DEPTH-1];
-  reg [2:0] gx_nfa_pq_rd_q, gx_nfa_pq_wr_q;
-  reg gx_nfa_pq_sub_q;
-  wire gx_nfa_pq_pop;
-  wire [PQ_W-1:0] gx_nfa_pq_head = gx_nfa_pq_q[gx_nfa_pq_rd_q];
-  wire [STEP_W-1:0] gx_nfa_pq_step = gx_nfa_pq_head[0+:STEP_W];
-  wire [GX_STATE_W-1:0] gx_nfa_pq_state = gx_nfa_pq_head[STEP_W+:GX_STATE_W];
-  wire [4*GX_TGT_W-1:0] gx_nfa_pq_direct = gx_nfa_pq_head[STEP_W+GX_STATE_W+:4*GX_TGT_W];
-  wire gx_nfa_pq_pn = gx_nfa_pq_head[STEP_W+GX_STATE_W+4*GX_TGT_W];
-  wire gx_nfa_pq_pw = gx_nfa_pq_head[STEP_W+1+GX_STATE_W+4*GX_TGT_W];
-  wire [GX_TBKT_W-1:0] gx_nfa_pq_bkt_n = gx_nfa_pq_head[STEP_W+2+GX_STATE_W+4*GX_TGT_W+:GX_TBKT_W];
-  wire [GX_TBKT_W-1:0] gx_nfa_pq_bkt_w =
-      gx_nfa_pq_head[STEP_W+2+GX_STATE_W+4*GX_TGT_W+GX_TBKT_W+:GX_TBKT_W];
-
-  wire gx_nfa_pq_push;
-  always @(posedge clk) begin
-    if (gx_nfa_pq_push)
-      gx_nfa_pq_q[gx_nfa_pq_wr_q] <= {
-        gx_nfa_h2_bkt_w,
-        gx_nfa_h2_bkt_n,
-        gx_nfa_h2_pw,
-        gx_nfa_h2_pn,
-        gx_nfa_h2_direct,
-        gx_nfa_h2_state,
-        gx_nfa_h2_step
-      };
-  end
-
-  // Probe pipeline registers
   reg gx_nfa_r1_v, gx_nfa_r2_v;
-  reg [STEP_W-1:0] gx_nfa_r1_step, gx_nfa_r2_step;
-  reg gx_nfa_r1_probe, gx_nfa_r2_probe;
-  reg gx_nfa_r1_wild, gx_nfa_r2_wild;
-  reg [GX_STATE_W-1:0] gx_nfa_r1_state, gx_nfa_r2_state;
-  reg [GX_TBKT_W-1:0] gx_nfa_r1_bkt, gx_nfa_r2_bkt;
-  reg [HOP_W-1:0] gx_nfa_r1_hop, gx_nfa_r2_hop;
-  reg [4*GX_TGT_W-1:0] gx_nfa_r1_direct, gx_nfa_r2_direct;
-
-  // Select the bank of each datapath read
-  generate
-    if (BANKS == 2) begin : g_sel2
-      assign gx_nfa_hdr = gx_nfa_h2_state[LANE_W] ? gx_nfa_hdr_rdata[1] : gx_nfa_hdr_rdata[0];
-      assign gx_nfa_bucket = gx_nfa_r2_state[LANE_W] ? gx_nfa_bkt_rdata[1] : gx_nfa_bkt_rdata[0];
-    end else begin : g_sel1
-      assign gx_nfa_hdr = gx_nfa_hdr_rdata[0];
-      assign gx_nfa_bucket = gx_nfa_bkt_rdata[0];
-    end
-  endgenerate
+  reg gx_nfa_r1_hdr, gx_nfa_r2_hdr;
+  wire [4:0] gx_nfa_pq_used = {1'b0, gx_nfa_pq_count_q} + (gx_nfa_r1_v && gx_nfa_r1_hdr) +
+      (gx_nfa_r2_v && gx_nfa_r2_hdr);
+  wire gx_nfa_in_room = gx_nfa_pq_used < PQ_DEPTH;
 
   // Chain continuations
   reg [CHAINS-1:0] gx_nfa_cs_v_q;
@@ -357,6 +263,7 @@ module gx_nfa_lane (
   reg [3:0] gx_nfa_infl[0:NSTEP-1];
   reg [2:0] gx_nfa_cs_busy;
   reg [NSTEP-1:0] gx_nfa_credit;
+  reg [STEP_W-1:0] gx_nfa_r1_step, gx_nfa_r2_step;
   always @* begin
     gx_nfa_cs_busy = 3'd0;
     for (k = 0; k < NSTEP; k = k + 1) begin
@@ -369,11 +276,12 @@ module gx_nfa_lane (
       gx_nfa_credit[k] = gx_nfa_infl[k] < OF_DEPTH;
     end
     for (i = 0; i < CHAINS; i = i + 1) if (gx_nfa_cs_v_q[i]) gx_nfa_cs_busy = gx_nfa_cs_busy + 1'b1;
-    if (gx_nfa_r1_v && gx_nfa_r1_probe) gx_nfa_cs_busy = gx_nfa_cs_busy + 1'b1;
-    if (gx_nfa_r2_v && gx_nfa_r2_probe) gx_nfa_cs_busy = gx_nfa_cs_busy + 1'b1;
+    if (gx_nfa_r1_v) gx_nfa_cs_busy = gx_nfa_cs_busy + 1'b1;
+    if (gx_nfa_r2_v) gx_nfa_cs_busy = gx_nfa_cs_busy + 1'b1;
   end
+  wire gx_nfa_chain_room = gx_nfa_cs_busy < CHAINS;
 
-  // Pick a continuation first, then the queue head
+  // Pick a continuation first
   reg gx_nfa_cs_pick_v;
   reg [1:0] gx_nfa_cs_pick;
   always @* begin
@@ -387,77 +295,258 @@ module gx_nfa_lane (
     end
   end
 
-  // Take the decoded header straight to the issue slot while the queue is empty
-  wire gx_nfa_pq_nonempty = gx_nfa_pq_count_q != 4'd0;
-  wire gx_nfa_hq_v = gx_nfa_pq_nonempty || gx_nfa_h2_v;
-  wire gx_nfa_hq_sub = gx_nfa_pq_nonempty && gx_nfa_pq_sub_q;
-  wire [STEP_W-1:0] gx_nfa_hq_step = gx_nfa_pq_nonempty ? gx_nfa_pq_step : gx_nfa_h2_step;
-  wire gx_nfa_hq_pn = gx_nfa_pq_nonempty ? gx_nfa_pq_pn : gx_nfa_h2_pn;
-  wire gx_nfa_hq_pw = gx_nfa_pq_nonempty ? gx_nfa_pq_pw : gx_nfa_h2_pw;
-  wire [GX_STATE_W-1:0] gx_nfa_hq_state = gx_nfa_pq_nonempty ? gx_nfa_pq_state : gx_nfa_h2_state;
-  wire [4*GX_TGT_W-1:0] gx_nfa_hq_direct = gx_nfa_pq_nonempty ? gx_nfa_pq_direct : gx_nfa_h2_direct;
-  wire [GX_TBKT_W-1:0] gx_nfa_hq_bkt_n = gx_nfa_pq_nonempty ? gx_nfa_pq_bkt_n : gx_nfa_h2_bkt_n;
-  wire [GX_TBKT_W-1:0] gx_nfa_hq_bkt_w = gx_nfa_pq_nonempty ? gx_nfa_pq_bkt_w : gx_nfa_h2_bkt_w;
+  // Take the next state into the header and bucket reads when no continuation needs the
+  // transition bank
+  wire gx_nfa_in_go = !gx_nfa_cs_pick_v && gx_nfa_in_room && gx_nfa_chain_room &&
+      gx_nfa_credit[gx_nfa_in_step];
+  assign gx_nfa_byp = gx_nfa_iq_empty && gx_nfa_iq_push && gx_nfa_iq_want != {SPW{1'b0}} &&
+      gx_nfa_in_go;
+  wire gx_nfa_in_fire = (!gx_nfa_iq_empty && gx_nfa_in_go) || gx_nfa_byp;
+  assign gx_nfa_iq_pop = !gx_nfa_iq_empty && gx_nfa_in_go;
 
-  wire gx_nfa_head_probe = gx_nfa_hq_sub || gx_nfa_hq_pn || gx_nfa_hq_pw;
-  wire gx_nfa_head_go = !gx_nfa_cs_pick_v && gx_nfa_hq_v && gx_nfa_credit[gx_nfa_hq_step] &&
-      (!gx_nfa_head_probe || gx_nfa_cs_busy < CHAINS);
-  wire gx_nfa_head_split = gx_nfa_head_go && !gx_nfa_hq_sub && gx_nfa_hq_pn && gx_nfa_hq_pw;
-  assign gx_nfa_pq_pop = gx_nfa_head_go && !gx_nfa_head_split && gx_nfa_pq_nonempty;
-
-  // Queue the decoded header unless it went out whole
-  assign gx_nfa_pq_push = gx_nfa_h2_v &&
-      (gx_nfa_pq_nonempty || !gx_nfa_head_go || gx_nfa_head_split);
-
-  // Issue slot
-  wire gx_nfa_p_v = gx_nfa_cs_pick_v || gx_nfa_head_go;
-  wire [STEP_W-1:0] gx_nfa_p_step = gx_nfa_cs_pick_v ? gx_nfa_cs_step_q[gx_nfa_cs_pick] :
-      gx_nfa_hq_step;
-  wire gx_nfa_p_probe = gx_nfa_cs_pick_v || gx_nfa_head_probe;
-  wire gx_nfa_p_wild = gx_nfa_cs_pick_v ? gx_nfa_cs_wild_q[gx_nfa_cs_pick] :
-      (gx_nfa_hq_sub || !gx_nfa_hq_pn);
-  wire [GX_STATE_W-1:0] gx_nfa_p_state =
-      gx_nfa_cs_pick_v ? gx_nfa_cs_state_q[gx_nfa_cs_pick] : gx_nfa_hq_state;
-  wire [GX_TBKT_W-1:0] gx_nfa_p_bkt = gx_nfa_cs_pick_v ? gx_nfa_cs_bkt_q[gx_nfa_cs_pick] :
-      (gx_nfa_p_wild ? gx_nfa_hq_bkt_w : gx_nfa_hq_bkt_n);
-  wire [HOP_W-1:0] gx_nfa_p_hop = gx_nfa_cs_pick_v ? gx_nfa_cs_hop_q[gx_nfa_cs_pick] : {HOP_W{1'b0}};
-  wire [4*GX_TGT_W-1:0] gx_nfa_p_direct =
-      (gx_nfa_cs_pick_v || gx_nfa_hq_sub) ? {4 * GX_TGT_W{1'b0}} : gx_nfa_hq_direct;
-
-  assign gx_nfa_bkt_re   = gx_nfa_p_v && gx_nfa_p_probe;
-  assign gx_nfa_bkt_addr = gx_nfa_p_bkt;
-  assign gx_nfa_bkt_bank = (BANKS == 2) ? gx_nfa_p_state[LANE_W] : 1'b0;
-
-  // First bucket of a (state, symbol) probe, which the bound checker counts
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire gx_nfa_probe = gx_nfa_head_go && gx_nfa_head_probe;
-  wire [STEP_W-1:0] gx_nfa_probe_step = gx_nfa_hq_step;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk) begin
-    gx_nfa_r1_step <= gx_nfa_p_step;
-    gx_nfa_r1_probe <= gx_nfa_p_probe;
-    gx_nfa_r1_wild <= gx_nfa_p_wild;
-    gx_nfa_r1_state <= gx_nfa_p_state;
-    gx_nfa_r1_bkt <= gx_nfa_p_bkt;
-    gx_nfa_r1_hop <= gx_nfa_p_hop;
-    gx_nfa_r1_direct <= gx_nfa_p_direct;
-    gx_nfa_r2_step <= gx_nfa_r1_step;
-    gx_nfa_r2_probe <= gx_nfa_r1_probe;
-    gx_nfa_r2_wild <= gx_nfa_r1_wild;
-    gx_nfa_r2_state <= gx_nfa_r1_state;
-    gx_nfa_r2_bkt <= gx_nfa_r1_bkt;
-    gx_nfa_r2_hop <= gx_nfa_r1_hop;
-    gx_nfa_r2_direct <= gx_nfa_r1_direct;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_nfa_iq_count_q <= {(IQ_IW + 1) {1'b0}};
+      gx_nfa_iq_rd_q <= {IQ_IW{1'b0}};
+      gx_nfa_iq_wr_q <= {IQ_IW{1'b0}};
+    end else begin
+      gx_nfa_iq_count_q <= gx_nfa_iq_count_q + (gx_nfa_iq_push ? gx_nfa_iq_n : {(IQ_IW + 1) {1'b0}}) -
+          {{IQ_IW{1'b0}}, gx_nfa_iq_pop};
+      if (gx_nfa_iq_push) gx_nfa_iq_wr_q <= gx_nfa_iq_wr_q + gx_nfa_iq_n[IQ_IW-1:0];
+      if (gx_nfa_iq_pop) gx_nfa_iq_rd_q <= gx_nfa_iq_rd_q + 1'b1;
+    end
   end
 
+  // Probe queue entries
+  reg [PQ_W-1:0] gx_nfa_pq_q[0:PQ_DEPTH-1];
+  reg [2:0] gx_nfa_pq_rd_q, gx_nfa_pq_wr_q;
+  wire gx_nfa_pq_nonempty = gx_nfa_pq_count_q != 4'd0;
+  wire [PQ_W-1:0] gx_nfa_pq_head = gx_nfa_pq_q[gx_nfa_pq_rd_q];
+  wire [STEP_W-1:0] gx_nfa_pq_step = gx_nfa_pq_head[0+:STEP_W];
+  wire [GX_STATE_W-1:0] gx_nfa_pq_state = gx_nfa_pq_head[STEP_W+:GX_STATE_W];
+  wire [GX_TBKT_W-1:0] gx_nfa_pq_bkt = gx_nfa_pq_head[STEP_W+GX_STATE_W+:GX_TBKT_W];
+  wire gx_nfa_head_go = !gx_nfa_cs_pick_v && !gx_nfa_in_fire && gx_nfa_pq_nonempty &&
+      gx_nfa_credit[gx_nfa_pq_step] && gx_nfa_chain_room;
+  wire gx_nfa_pq_pop = gx_nfa_head_go;
+
+  // Issue slot: a continuation, a state with its header, or a queued wildcard probe
+  wire gx_nfa_p_v = gx_nfa_cs_pick_v || gx_nfa_in_fire || gx_nfa_head_go;
+  wire [STEP_W-1:0] gx_nfa_p_step = gx_nfa_cs_pick_v ? gx_nfa_cs_step_q[gx_nfa_cs_pick] :
+      gx_nfa_in_fire ? gx_nfa_in_step : gx_nfa_pq_step;
+  wire gx_nfa_p_wild = gx_nfa_cs_pick_v ? gx_nfa_cs_wild_q[gx_nfa_cs_pick] : !gx_nfa_in_fire;
+  wire [GX_STATE_W-1:0] gx_nfa_p_state = gx_nfa_cs_pick_v ? gx_nfa_cs_state_q[gx_nfa_cs_pick] :
+      gx_nfa_in_fire ? gx_nfa_in_state : gx_nfa_pq_state;
+  wire [GX_TBKT_W-1:0] gx_nfa_p_bkt = gx_nfa_cs_pick_v ? gx_nfa_cs_bkt_q[gx_nfa_cs_pick] :
+      gx_nfa_in_fire ? gx_nfa_in_bkt : gx_nfa_pq_bkt;
+  wire [HOP_W-1:0] gx_nfa_p_hop = gx_nfa_cs_pick_v ? gx_nfa_cs_hop_q[gx_nfa_cs_pick] : {HOP_W{1'b0}};
+  wire gx_nfa_p_hdr = gx_nfa_in_fire;
+
+  // Banks of this lane
+  wire [GX_HDR_W-1:0] gx_nfa_hdr_rdata[0:BANKS-1];
+  wire [GX_TBUCKET_W-1:0] gx_nfa_bkt_rdata[0:BANKS-1];
+  wire [GX_HDR_W-1:0] gx_nfa_hdr;
+  wire [GX_TBUCKET_W-1:0] gx_nfa_bucket;
+  wire gx_nfa_p_bank = (BANKS == 2) ? gx_nfa_p_state[LANE_W] : 1'b0;
+
+  generate
+    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
+      wire gx_nfa_lt_here = gx_nfa_lt_req && (BANKS == 1 || gx_nfa_lt_bank == gb[0]);
+      gx_ram_1rw #(
+          .DEPTH(GX_STATES / GX_NBANKS),
+          .WIDTH(GX_HDR_W),
+          .AW   (HA_W)
+      ) u_hdr (
+          .clk(clk),
+          .req((gx_nfa_lt_here && !gx_nfa_lt_trans) || (gx_nfa_in_fire && gx_nfa_p_bank == gb[0])),
+          .we(gx_nfa_lt_req && gx_nfa_lt_we),
+          .addr(gx_nfa_lt_req ? gx_nfa_lt_row[HA_W-1:0] : gx_nfa_in_state[GX_STATE_W-1:GX_NBANK_W]),
+          .wdata(gx_nfa_lt_wdata[GX_HDR_W-1:0]),
+          .rdata(gx_nfa_hdr_rdata[gb])
+      );
+      gx_ram_1rw #(
+          .DEPTH(GX_TBKT),
+          .WIDTH(GX_TBUCKET_W),
+          .AW   (GX_TBKT_W)
+      ) u_trans (
+          .clk(clk),
+          .req((gx_nfa_lt_here && gx_nfa_lt_trans) || (gx_nfa_p_v && gx_nfa_p_bank == gb[0])),
+          .we(gx_nfa_lt_req && gx_nfa_lt_we),
+          .addr(gx_nfa_lt_req ? gx_nfa_lt_row[GX_TBKT_W-1:0] : gx_nfa_p_bkt),
+          .wdata(gx_nfa_lt_wdata),
+          .rdata(gx_nfa_bkt_rdata[gb])
+      );
+    end
+  endgenerate
+
+  // Table read data select
+  reg gx_nfa_lt_trans_s1, gx_nfa_lt_trans_s2;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_nfa_lt_trans_s1 <= 1'b0;
+      gx_nfa_lt_trans_s2 <= 1'b0;
+    end else begin
+      gx_nfa_lt_trans_s1 <= gx_nfa_lt_trans;
+      gx_nfa_lt_trans_s2 <= gx_nfa_lt_trans_s1;
+    end
+  end
+
+  // Select the bank of a table read
+  wire [GX_HDR_W-1:0] gx_nfa_lt_hdr;
+  wire [GX_TBUCKET_W-1:0] gx_nfa_lt_bkt;
+  generate
+    if (BANKS == 2) begin : g_lt2
+      reg gx_nfa_lt_bank_s1, gx_nfa_lt_bank_s2;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          gx_nfa_lt_bank_s1 <= 1'b0;
+          gx_nfa_lt_bank_s2 <= 1'b0;
+        end else begin
+          gx_nfa_lt_bank_s1 <= gx_nfa_lt_bank;
+          gx_nfa_lt_bank_s2 <= gx_nfa_lt_bank_s1;
+        end
+      end
+      assign gx_nfa_lt_hdr = gx_nfa_lt_bank_s2 ? gx_nfa_hdr_rdata[1] : gx_nfa_hdr_rdata[0];
+      assign gx_nfa_lt_bkt = gx_nfa_lt_bank_s2 ? gx_nfa_bkt_rdata[1] : gx_nfa_bkt_rdata[0];
+    end else begin : g_lt1
+      assign gx_nfa_lt_hdr = gx_nfa_hdr_rdata[0];
+      assign gx_nfa_lt_bkt = gx_nfa_bkt_rdata[0];
+    end
+  endgenerate
+  assign gx_nfa_lt_rdata = gx_nfa_lt_trans_s2 ? gx_nfa_lt_bkt :
+      {{(GX_TBUCKET_W - GX_HDR_W) {1'b0}}, gx_nfa_lt_hdr};
+
+  // Hash the wildcard key of a state while its header is read
+  function [GX_TBKT_W-1:0] gx_nfa_bucket_of;
+    input [15:0] state;
+    input [15:0] symbol;
+    reg [31:0] crc;
+    reg [31:0] data;
+    integer n;
+    begin
+      crc  = 32'hFFFF_FFFF;
+      data = {symbol, state};
+      for (n = 0; n < 32; n = n + 1) begin
+        crc = (crc[0] ^ data[n]) ? ((crc >> 1) ^ 32'h82F6_3B78) : (crc >> 1);
+      end
+      crc = ~crc;
+      gx_nfa_bucket_of = crc[GX_TBKT_W-1:0];
+    end
+  endfunction
+
+  // Probe pipeline registers
+  reg gx_nfa_r1_wild, gx_nfa_r2_wild;
+  reg gx_nfa_r1_dead, gx_nfa_r2_dead;
+  reg gx_nfa_r1_pend;
+  reg [TAG_W-1:0] gx_nfa_r1_tag;
+  reg [SLOT_IW-1:0] gx_nfa_r1_pos;
+  reg [GX_STATE_W-1:0] gx_nfa_r1_state, gx_nfa_r2_state;
+  reg [GX_TBKT_W-1:0] gx_nfa_r1_bkt, gx_nfa_r2_bkt;
+  reg [GX_TBKT_W-1:0] gx_nfa_r2_bkt_w;
+  reg [HOP_W-1:0] gx_nfa_r1_hop, gx_nfa_r2_hop;
+  wire [15:0] gx_nfa_r1_s16 = {{(16 - GX_STATE_W) {1'b0}}, gx_nfa_r1_state};
+
+  // A marked state whose verdict comes while it is in the first read stage is cancelled there
+  wire gx_nfa_in_cancel = gx_nfa_cancel_of(
+      gx_nfa_in_pend, gx_nfa_in_tag, gx_nfa_in_pos, gx_nfa_dv_here, gx_nfa_dv_tag, gx_nfa_dv_dup
+  );
+  wire gx_nfa_in_clear = gx_nfa_in_pend && gx_nfa_dv_here && gx_nfa_dv_tag == gx_nfa_in_tag;
+  wire gx_nfa_r1_cancel = gx_nfa_cancel_of(
+      gx_nfa_r1_pend, gx_nfa_r1_tag, gx_nfa_r1_pos, gx_nfa_dv_here, gx_nfa_dv_tag, gx_nfa_dv_dup
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_nfa_r1_v <= 1'b0;
+      gx_nfa_r2_v <= 1'b0;
+      gx_nfa_r1_hdr <= 1'b0;
+      gx_nfa_r2_hdr <= 1'b0;
+      gx_nfa_r1_dead <= 1'b0;
+      gx_nfa_r2_dead <= 1'b0;
+      gx_nfa_r1_pend <= 1'b0;
+      gx_nfa_r1_tag <= {TAG_W{1'b0}};
+      gx_nfa_r1_pos <= {SLOT_IW{1'b0}};
+      gx_nfa_r1_step <= {STEP_W{1'b0}};
+      gx_nfa_r2_step <= {STEP_W{1'b0}};
+      gx_nfa_r1_wild <= 1'b0;
+      gx_nfa_r2_wild <= 1'b0;
+      gx_nfa_r1_state <= {GX_STATE_W{1'b0}};
+      gx_nfa_r2_state <= {GX_STATE_W{1'b0}};
+      gx_nfa_r1_bkt <= {GX_TBKT_W{1'b0}};
+      gx_nfa_r2_bkt <= {GX_TBKT_W{1'b0}};
+      gx_nfa_r2_bkt_w <= {GX_TBKT_W{1'b0}};
+      gx_nfa_r1_hop <= {HOP_W{1'b0}};
+      gx_nfa_r2_hop <= {HOP_W{1'b0}};
+    end else begin
+      gx_nfa_r1_v <= gx_nfa_p_v;
+      gx_nfa_r2_v <= gx_nfa_r1_v;
+      gx_nfa_r1_hdr <= gx_nfa_p_hdr;
+      gx_nfa_r2_hdr <= gx_nfa_r1_hdr;
+      gx_nfa_r1_dead <= gx_nfa_p_hdr && (gx_nfa_in_dead || gx_nfa_in_cancel);
+      gx_nfa_r2_dead <= gx_nfa_r1_dead || gx_nfa_r1_cancel;
+      gx_nfa_r1_pend <= gx_nfa_p_hdr && gx_nfa_in_pend && !gx_nfa_in_clear;
+      gx_nfa_r1_tag <= gx_nfa_in_tag;
+      gx_nfa_r1_pos <= gx_nfa_in_pos;
+      gx_nfa_r1_step <= gx_nfa_p_step;
+      gx_nfa_r2_step <= gx_nfa_r1_step;
+      gx_nfa_r1_wild <= gx_nfa_p_wild;
+      gx_nfa_r2_wild <= gx_nfa_r1_wild;
+      gx_nfa_r1_state <= gx_nfa_p_state;
+      gx_nfa_r2_state <= gx_nfa_r1_state;
+      gx_nfa_r1_bkt <= gx_nfa_p_bkt;
+      gx_nfa_r2_bkt <= gx_nfa_r1_bkt;
+      gx_nfa_r2_bkt_w <= gx_nfa_bucket_of(gx_nfa_r1_s16, GX_SYM_WILD);
+      gx_nfa_r1_hop <= gx_nfa_p_hop;
+      gx_nfa_r2_hop <= gx_nfa_r1_hop;
+    end
+  end
+
+  // Select the bank of each datapath read
+  generate
+    if (BANKS == 2) begin : g_sel2
+      assign gx_nfa_hdr = gx_nfa_r2_state[LANE_W] ? gx_nfa_hdr_rdata[1] : gx_nfa_hdr_rdata[0];
+      assign gx_nfa_bucket = gx_nfa_r2_state[LANE_W] ? gx_nfa_bkt_rdata[1] : gx_nfa_bkt_rdata[0];
+    end else begin : g_sel1
+      assign gx_nfa_hdr = gx_nfa_hdr_rdata[0];
+      assign gx_nfa_bucket = gx_nfa_bkt_rdata[0];
+    end
+  endgenerate
+
+  // Decode the header of a state read with its bucket
+  wire gx_nfa_r2_live = gx_nfa_r2_v && !gx_nfa_r2_dead;
+  wire [GX_SYM_W-1:0] gx_nfa_r2_sym = gx_nfa_ctx_sym[gx_nfa_r2_step*GX_SYM_W+:GX_SYM_W];
+  wire gx_nfa_r2_pany = |gx_nfa_ctx_pvalid[gx_nfa_r2_step*NPRED+:NPRED];
+  wire gx_nfa_r2_named = gx_nfa_hdr[GX_HDR_NAMED] && gx_nfa_r2_sym < GX_SYM_UNKNOWN;
+  wire gx_nfa_r2_hdr_live = gx_nfa_r2_live && gx_nfa_r2_hdr;
+  wire [4*GX_TGT_W-1:0] gx_nfa_r2_direct = gx_nfa_r2_hdr_live ? {
+    gx_nfa_hdr[GX_HDR_DESC+:GX_TGT_W],
+    gx_nfa_hdr[GX_HDR_WILD_B+:GX_TGT_W],
+    gx_nfa_hdr[GX_HDR_WILD_A+:GX_TGT_W],
+    gx_nfa_r2_state,
+    1'b1,
+    gx_nfa_hdr[GX_HDR_SELF]
+  } : {4 * GX_TGT_W{1'b0}};
+  wire gx_nfa_pq_push = gx_nfa_r2_hdr_live && gx_nfa_hdr[GX_HDR_PWILD] && gx_nfa_r2_pany;
+  wire gx_nfa_r2_probe = gx_nfa_r2_live && (!gx_nfa_r2_hdr || gx_nfa_r2_named);
+
+  always @(posedge clk) begin
+    if (gx_nfa_pq_push)
+      gx_nfa_pq_q[gx_nfa_pq_wr_q] <= {gx_nfa_r2_bkt_w, gx_nfa_r2_state, gx_nfa_r2_step};
+  end
+
+  // Probes of (state, symbol) keys, which the bound checker counts
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire gx_nfa_probe = gx_nfa_head_go;
+  wire [STEP_W-1:0] gx_nfa_probe_step = gx_nfa_pq_step;
+  wire gx_nfa_probe_hdr = gx_nfa_r2_hdr_live && gx_nfa_r2_named;
+  wire [STEP_W-1:0] gx_nfa_probe_hdr_step = gx_nfa_r2_step;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Compare the bucket's entries with the probe
-  wire [GX_SYM_W-1:0] gx_nfa_r2_y = gx_nfa_r2_wild ? GX_SYM_WILD[GX_SYM_W-1:0] :
-      gx_nfa_ctx_sym[gx_nfa_r2_step*GX_SYM_W+:GX_SYM_W];
+  wire [GX_SYM_W-1:0] gx_nfa_r2_y = gx_nfa_r2_wild ? GX_SYM_WILD[GX_SYM_W-1:0] : gx_nfa_r2_sym;
   wire [NPRED*GX_PRED_W-1:0] gx_nfa_r2_preds =
       gx_nfa_ctx_preds[gx_nfa_r2_step*NPRED*GX_PRED_W+:NPRED*GX_PRED_W];
   wire [NPRED-1:0] gx_nfa_r2_pvalid = gx_nfa_ctx_pvalid[gx_nfa_r2_step*NPRED+:NPRED];
-  wire gx_nfa_r2_more = gx_nfa_r2_v && gx_nfa_r2_probe && gx_nfa_bucket[GX_TBUCKET_W-1];
+  wire gx_nfa_r2_more = gx_nfa_r2_probe && gx_nfa_bucket[GX_TBUCKET_W-1];
   wire gx_nfa_r2_last_hop = &gx_nfa_r2_hop;
   wire gx_nfa_spawn = gx_nfa_r2_more && !gx_nfa_r2_last_hop;
 
@@ -466,6 +555,9 @@ module gx_nfa_lane (
   reg gx_nfa_pkey_ok;
   reg [3:0] gx_nfa_match;
   always @* begin
+    gx_nfa_ent = {GX_TENT_W{1'b0}};
+    gx_nfa_pkey = {GX_PKEY_W{1'b0}};
+    gx_nfa_pkey_ok = 1'b0;
     for (k = 0; k < 4; k = k + 1) begin
       gx_nfa_ent = gx_nfa_bucket[k*GX_TENT_W+:GX_TENT_W];
       gx_nfa_pkey = gx_nfa_ent[GX_TE_PKEY+:GX_PKEY_W];
@@ -489,8 +581,8 @@ module gx_nfa_lane (
       gx_nfa_group[(4+2*k)*GX_TGT_W+:GX_TGT_W] = gx_nfa_bucket[k*GX_TENT_W+GX_TE_TGT_A+:GX_TGT_W];
       gx_nfa_group[(5+2*k)*GX_TGT_W+:GX_TGT_W] = gx_nfa_bucket[k*GX_TENT_W+GX_TE_TGT_B+:GX_TGT_W];
       if (!gx_nfa_match[k]) begin
-        gx_nfa_group[(4+2*k)*GX_TGT_W] = 1'b0;
-        gx_nfa_group[(5+2*k)*GX_TGT_W] = 1'b0;
+        gx_nfa_group[(4+2*k)*GX_TGT_W+:GX_TGT_W] = {GX_TGT_W{1'b0}};
+        gx_nfa_group[(5+2*k)*GX_TGT_W+:GX_TGT_W] = {GX_TGT_W{1'b0}};
       end
     end
   end
@@ -515,33 +607,30 @@ module gx_nfa_lane (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gx_nfa_r1_v <= 1'b0;
-      gx_nfa_r2_v <= 1'b0;
       gx_nfa_cs_v_q <= {CHAINS{1'b0}};
+      gx_nfa_cs_wild_q <= {CHAINS{1'b0}};
+      for (i = 0; i < CHAINS; i = i + 1) begin
+        gx_nfa_cs_step_q[i]  <= {STEP_W{1'b0}};
+        gx_nfa_cs_state_q[i] <= {GX_STATE_W{1'b0}};
+        gx_nfa_cs_bkt_q[i]   <= {GX_TBKT_W{1'b0}};
+        gx_nfa_cs_hop_q[i]   <= {HOP_W{1'b0}};
+      end
       gx_nfa_pq_count_q <= 4'd0;
       gx_nfa_pq_rd_q <= 3'd0;
       gx_nfa_pq_wr_q <= 3'd0;
-      gx_nfa_pq_sub_q <= 1'b0;
     end else begin
-      gx_nfa_r1_v <= gx_nfa_p_v;
-      gx_nfa_r2_v <= gx_nfa_r1_v;
       if (gx_nfa_cs_pick_v) gx_nfa_cs_v_q[gx_nfa_cs_pick] <= 1'b0;
-      if (gx_nfa_spawn) gx_nfa_cs_v_q[gx_nfa_cs_free] <= 1'b1;
+      if (gx_nfa_spawn) begin
+        gx_nfa_cs_v_q[gx_nfa_cs_free] <= 1'b1;
+        gx_nfa_cs_step_q[gx_nfa_cs_free] <= gx_nfa_r2_step;
+        gx_nfa_cs_wild_q[gx_nfa_cs_free] <= gx_nfa_r2_wild;
+        gx_nfa_cs_state_q[gx_nfa_cs_free] <= gx_nfa_r2_state;
+        gx_nfa_cs_bkt_q[gx_nfa_cs_free] <= gx_nfa_r2_bkt + 1'b1;
+        gx_nfa_cs_hop_q[gx_nfa_cs_free] <= gx_nfa_r2_hop + 1'b1;
+      end
       gx_nfa_pq_count_q <= gx_nfa_pq_count_q + gx_nfa_pq_push - gx_nfa_pq_pop;
       if (gx_nfa_pq_push) gx_nfa_pq_wr_q <= gx_nfa_pq_wr_q + 1'b1;
       if (gx_nfa_pq_pop) gx_nfa_pq_rd_q <= gx_nfa_pq_rd_q + 1'b1;
-      if (gx_nfa_head_split) gx_nfa_pq_sub_q <= 1'b1;
-      else if (gx_nfa_pq_pop) gx_nfa_pq_sub_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (gx_nfa_spawn) begin
-      gx_nfa_cs_step_q[gx_nfa_cs_free]  <= gx_nfa_r2_step;
-      gx_nfa_cs_wild_q[gx_nfa_cs_free]  <= gx_nfa_r2_wild;
-      gx_nfa_cs_state_q[gx_nfa_cs_free] <= gx_nfa_r2_state;
-      gx_nfa_cs_bkt_q[gx_nfa_cs_free]   <= gx_nfa_r2_bkt + 1'b1;
-      gx_nfa_cs_hop_q[gx_nfa_cs_free]   <= gx_nfa_r2_hop + 1'b1;
     end
   end
 
@@ -575,7 +664,7 @@ module gx_nfa_lane (
       for (k = 0; k < NSTEP; k = k + 1) begin
         gx_nfa_pend_q[k] <= gx_nfa_pend_q[k]
             + {{(PEND_W - IQ_IW - 1) {1'b0}}, gx_nfa_iq_add[k]}
-            + (gx_nfa_head_split && gx_nfa_hq_step == k[STEP_W-1:0])
+            + (gx_nfa_pq_push && gx_nfa_r2_step == k[STEP_W-1:0])
             + (gx_nfa_spawn && gx_nfa_r2_step == k[STEP_W-1:0])
             - (gx_nfa_r2_v && gx_nfa_r2_step == k[STEP_W-1:0]);
         gx_nfa_of_count_q[k] <= gx_nfa_of_count_q[k]

@@ -340,12 +340,16 @@ module gx_nfa_chk #(
 
   wire [LANES-1:0] lane_probe;
   wire [STEP_W-1:0] lane_probe_step[0:LANES-1];
+  wire [LANES-1:0] lane_probe_hdr;
+  wire [STEP_W-1:0] lane_probe_hdr_step[0:LANES-1];
   wire [LANES-1:0] lane_fire;
   wire [STEP_W-1:0] lane_fire_step[0:LANES-1];
   generate
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_probe
       assign lane_probe[gl] = g_lane[gl].u_lane.gx_nfa_probe;
       assign lane_probe_step[gl] = g_lane[gl].u_lane.gx_nfa_probe_step;
+      assign lane_probe_hdr[gl] = g_lane[gl].u_lane.gx_nfa_probe_hdr;
+      assign lane_probe_hdr_step[gl] = g_lane[gl].u_lane.gx_nfa_probe_hdr_step;
       assign lane_fire[gl] = g_lane[gl].u_lane.gx_nfa_in_fire;
       assign lane_fire_step[gl] = g_lane[gl].u_lane.gx_nfa_in_step;
     end
@@ -358,6 +362,7 @@ module gx_nfa_chk #(
     for (int s = 0; s < NSTEP; s++) probe_add[s] = 0;
     for (int l = 0; l < LANES; l++) begin
       if (lane_probe[l]) probe_add[lane_probe_step[l]]++;
+      if (lane_probe_hdr[l]) probe_add[lane_probe_hdr_step[l]]++;
       if (lane_fire[l]) fire_any[lane_fire_step[l]] = 1'b1;
     end
   end
