@@ -23,6 +23,7 @@ module gx_csr (
     gx_csr_doc_limit,
     gx_csr_start_state,
     gx_csr_accept_count,
+    gx_csr_spread_first,
     gx_csr_tbl_req,
     gx_csr_tbl_we,
     gx_csr_tbl_sel,
@@ -87,6 +88,7 @@ module gx_csr (
   localparam [GX_CSR_WORD_W-1:0] GX_CSR_W_START_STATE = 10'h012;
   localparam [GX_CSR_WORD_W-1:0] GX_CSR_W_ACCEPT_COUNT = 10'h013;
   localparam [GX_CSR_WORD_W-1:0] GX_CSR_W_DOC_LIMIT = 10'h014;
+  localparam [GX_CSR_WORD_W-1:0] GX_CSR_W_SPREAD_FIRST = 10'h015;
   localparam [GX_CSR_WORD_W-1:0] GX_CSR_W_TBL_SEL = 10'h020;
   localparam [GX_CSR_WORD_W-1:0] GX_CSR_W_TBL_ADDR = 10'h021;
   localparam [GX_CSR_WORD_W-1:0] GX_CSR_W_TBL_CMD = 10'h022;
@@ -168,6 +170,7 @@ module gx_csr (
   output wire [GX_OFF_W-1:0] gx_csr_doc_limit;
   output wire [GX_STATE_W-1:0] gx_csr_start_state;
   output wire [GX_STATE_W:0] gx_csr_accept_count;
+  output wire [GX_STATE_W:0] gx_csr_spread_first;
 
   // Table bus
   output wire gx_csr_tbl_req;
@@ -224,6 +227,7 @@ module gx_csr (
   reg gx_csr_rd_wait_q;
   reg [GX_STATE_W-1:0] gx_csr_start_state_q;
   reg [GX_STATE_W:0] gx_csr_accept_count_q;
+  reg [GX_STATE_W:0] gx_csr_spread_first_q;
   reg [GX_OFF_W-1:0] gx_csr_doc_limit_q;
   reg [3:0] gx_csr_tbl_sel_q;
   reg [GX_TBL_ADDR_W-1:0] gx_csr_tbl_addr_q;
@@ -261,6 +265,7 @@ module gx_csr (
   wire gx_csr_wr_start = gx_csr_aw_word_q == GX_CSR_W_START_STATE;
   wire gx_csr_wr_accept = gx_csr_aw_word_q == GX_CSR_W_ACCEPT_COUNT;
   wire gx_csr_wr_limit = gx_csr_aw_word_q == GX_CSR_W_DOC_LIMIT;
+  wire gx_csr_wr_spread = gx_csr_aw_word_q == GX_CSR_W_SPREAD_FIRST;
   wire gx_csr_wr_sel = gx_csr_aw_word_q == GX_CSR_W_TBL_SEL;
   wire gx_csr_wr_addr = gx_csr_aw_word_q == GX_CSR_W_TBL_ADDR;
   wire gx_csr_wr_cmd = gx_csr_aw_word_q == GX_CSR_W_TBL_CMD;
@@ -300,7 +305,8 @@ module gx_csr (
   wire gx_csr_tbl_go = gx_csr_wr_go & gx_csr_cmd_any & gx_csr_cmd_ok;
   wire gx_csr_reject = gx_csr_wr_go &
       ((gx_csr_cmd_any & ~gx_csr_cmd_ok) |
-       ((gx_csr_wr_start | gx_csr_wr_accept | gx_csr_wr_limit) & ~gx_csr_image_ok));
+       ((gx_csr_wr_start | gx_csr_wr_accept | gx_csr_wr_limit | gx_csr_wr_spread) &
+        ~gx_csr_image_ok));
   wire gx_csr_image_we = gx_csr_wr_go & gx_csr_image_ok;
 
   // Select the acknowledging unit's entry
@@ -385,10 +391,12 @@ module gx_csr (
       gx_csr_start_state_q  <= {GX_STATE_W{1'b0}};
       gx_csr_accept_count_q <= {(GX_STATE_W + 1) {1'b0}};
       gx_csr_doc_limit_q    <= GX_DOC_MAX;
+      gx_csr_spread_first_q <= GX_STATES[GX_STATE_W:0];
     end else if (gx_csr_image_we) begin
       if (gx_csr_wr_start) gx_csr_start_state_q <= gx_csr_wdata_q[GX_STATE_W-1:0];
       if (gx_csr_wr_accept) gx_csr_accept_count_q <= gx_csr_wdata_q[GX_STATE_W:0];
       if (gx_csr_wr_limit) gx_csr_doc_limit_q <= gx_csr_wdata_q[GX_OFF_W-1:0];
+      if (gx_csr_wr_spread) gx_csr_spread_first_q <= gx_csr_wdata_q[GX_STATE_W:0];
     end
   end
 
@@ -579,6 +587,8 @@ module gx_csr (
       gx_csr_read_value = {{(GX_CSR_DATA_W - GX_STATE_W - 1) {1'b0}}, gx_csr_accept_count_q};
       GX_CSR_W_DOC_LIMIT:
       gx_csr_read_value = {{(GX_CSR_DATA_W - GX_OFF_W) {1'b0}}, gx_csr_doc_limit_q};
+      GX_CSR_W_SPREAD_FIRST:
+      gx_csr_read_value = {{(GX_CSR_DATA_W - GX_STATE_W - 1) {1'b0}}, gx_csr_spread_first_q};
       GX_CSR_W_TBL_SEL: gx_csr_read_value = {{(GX_CSR_DATA_W - 4) {1'b0}}, gx_csr_tbl_sel_q};
       GX_CSR_W_TBL_ADDR:
       gx_csr_read_value = {{(GX_CSR_DATA_W - GX_TBL_ADDR_W) {1'b0}}, gx_csr_tbl_addr_q};
@@ -617,6 +627,7 @@ module gx_csr (
   assign gx_csr_doc_limit = gx_csr_doc_limit_q;
   assign gx_csr_start_state = gx_csr_start_state_q;
   assign gx_csr_accept_count = gx_csr_accept_count_q;
+  assign gx_csr_spread_first = gx_csr_spread_first_q;
   assign gx_csr_tbl_req = gx_csr_tbl_req_q;
   assign gx_csr_tbl_we = gx_csr_tbl_we_q;
   assign gx_csr_tbl_sel = gx_csr_tbl_sel_q;

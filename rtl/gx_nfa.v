@@ -1,5 +1,8 @@
 // NFA step engine
-module gx_nfa (
+module gx_nfa #(
+    // Resolve a step at its close when it cannot pass ACTIVE
+    parameter EARLY_RESOLVE = 1
+) (
     clk,
     rst_n,
     gx_prd_te_valid,
@@ -20,6 +23,7 @@ module gx_nfa (
     gx_nfa_ae_code,
     gx_csr_start_state,
     gx_csr_accept_count,
+    gx_csr_spread_first,
     gx_csr_tbl_req,
     gx_csr_tbl_we,
     gx_csr_tbl_sel,
@@ -42,6 +46,8 @@ module gx_nfa (
     gx_stk_cm_valid,
     gx_stk_cm_ovf,
     gx_stk_cm_count,
+    gx_stk_dv_valid,
+    gx_stk_dv_dup,
     gx_nfa_rd_req,
     gx_nfa_rd_depth,
     gx_nfa_rd_live,
@@ -68,6 +74,15 @@ module gx_nfa (
   localparam PC_WORDS = 16;
   localparam PC_IW = 4;
   localparam TQ_W = 3 + GX_SYM_W + GX_PRED_W + 1 + GX_OFF_W + 2 + 4;
+  localparam TAG_W = 3;
+  localparam SC_IW = (SPW >= 8) ? 4 : 5;
+  localparam SC_DEPTH = 1 << SC_IW;
+  localparam SC_W = SEQ_W + 3 + TAG_W + 2 * SPW + SPW * GX_STATE_W;
+  localparam VQ_DEPTH = 4;
+  localparam VQ_IW = 2;
+  localparam VQ_W = 1 + SEQ_W + SPW;
+  localparam SKIP_W = GX_ACT_W + 2;
+  localparam PC_W = (SPW >= 8) ? 4 : (SPW >= 4) ? 3 : 2;
   localparam BQ_W = 2 + STEP_W + 1 + GX_OFF_W + 2 + 4;
   localparam OWE_W = 4;
   localparam BANKS = GX_NBANKS / GX_LANES;
@@ -106,6 +121,7 @@ module gx_nfa (
   output wire [3:0] gx_nfa_ae_code;
   input wire [GX_STATE_W-1:0] gx_csr_start_state;
   input wire [GX_STATE_W:0] gx_csr_accept_count;
+  input wire [GX_STATE_W:0] gx_csr_spread_first;
   input wire gx_csr_tbl_req;
   input wire gx_csr_tbl_we;
   input wire [3:0] gx_csr_tbl_sel;
@@ -131,6 +147,8 @@ module gx_nfa (
   input wire gx_stk_cm_valid;
   input wire gx_stk_cm_ovf;
   input wire [USED_W-1:0] gx_stk_cm_count;
+  input wire gx_stk_dv_valid;
+  input wire [SPW-1:0] gx_stk_dv_dup;
   output reg gx_nfa_rd_req;
   output reg [GX_DEPTH_W-1:0] gx_nfa_rd_depth;
   output reg gx_nfa_rd_live;
@@ -213,17 +231,16 @@ module gx_nfa (
   // Streamed parent words carry their dedup marks until the stack's verdict
   reg gx_nfa_is_pend_q;
   reg [SPW-1:0] gx_nfa_is_marks_q;
-  reg [2:0] gx_nfa_is_tag_q;
-  wire gx_nfa_dv_valid = 1'b0;
-  wire [2:0] gx_nfa_dv_tag = 3'd0;
-  wire [SPW-1:0] gx_nfa_dv_dup = {SPW{1'b0}};
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gx_nfa_is_pend_q <= 1'b0;
-      gx_nfa_is_marks_q <= {SPW{1'b0}};
-      gx_nfa_is_tag_q <= 3'd0;
-    end
-  end
+  reg [TAG_W-1:0] gx_nfa_is_tag_q;
+  reg gx_nfa_is_stream_q;
+  reg gx_nfa_is_broken_q;
+  reg [SEQ_W-1:0] gx_nfa_is_pseq_q;
+  reg [GX_DEPTH_W-1:0] gx_nfa_is_pdepth_q;
+  reg [SKIP_W-1:0] gx_nfa_is_skip_q;
+  reg gx_nfa_is_own_q;
+  wire gx_nfa_dv_valid = gx_stk_dv_valid;
+  wire [SPW-1:0] gx_nfa_dv_dup = gx_stk_dv_dup;
+  reg [TAG_W-1:0] gx_nfa_dv_tag;
 
   // Back signals seen by the front
   wire gx_nfa_bq_room;
@@ -244,6 +261,19 @@ module gx_nfa (
   // A first child waits until its parent's commit has left for the stack, and then takes
   // the parent's words from the stack's forwarding buffer
   wire gx_nfa_parent_open = gx_nfa_fr_newest_q && gx_nfa_commits_owed_q != {OWE_W{1'b0}};
+
+  // A first child streams its parent's targets from the stack operations instead, when the
+  // capture of the parent's segment is whole or has not begun, and no sibling took it
+  reg gx_nfa_claim_v_q;
+  reg [SEQ_W-1:0] gx_nfa_claim_seq_q;
+  wire [SEQ_W-1:0] gx_nfa_cap_seq;
+  wire [SEQ_W-1:0] gx_nfa_sc_seg;
+  wire gx_nfa_sc_intact;
+  wire gx_nfa_stream_ok = gx_nfa_fr_newest_q && !gx_nfa_pre_read_q &&
+      gx_nfa_fr_depth_q != {GX_DEPTH_W{1'b0}} &&
+      !(gx_nfa_claim_v_q && gx_nfa_claim_seq_q == gx_nfa_fr_seq_q) &&
+      (gx_nfa_cap_seq != gx_nfa_fr_seq_q ||
+       (gx_nfa_sc_seg == gx_nfa_fr_seq_q && gx_nfa_sc_intact));
   wire gx_nfa_ev_start = gx_nfa_ev_valid && gx_nfa_ev_kind == GX_TE_START;
   // A step launches only while the stack takes operations, because one that starts behind a
   // stalled back would only carry that stall in its own time
@@ -264,14 +294,14 @@ module gx_nfa (
   wire gx_nfa_launch = gx_nfa_ev_start && (!gx_nfa_fr_drop_q || gx_nfa_pre_read_q) &&
       gx_nfa_ahead_ok &&
       !gx_nfa_is_active_q && !gx_nfa_pb_busy_q[gx_nfa_fr_s] && gx_nfa_bq_room &&
-      !gx_nfa_parent_open && !gx_nfa_back_stalled && !gx_nfa_root_wait;
+      (!gx_nfa_parent_open || gx_nfa_stream_ok) && !gx_nfa_back_stalled && !gx_nfa_root_wait;
   wire gx_nfa_fr_dropped_start = gx_nfa_ev_start && gx_nfa_fr_drop_q && !gx_nfa_pre_read_q;
 
   // While a first child waits for its parent's commit, ask the stack for the parent words
   // already, so that they wait at the stack's output when the child launches. A child whose
   // read has gone out launches even if its document fails meanwhile, so the read is drained.
   wire gx_nfa_pre_read = gx_nfa_ev_start && !gx_nfa_fr_drop_q && !gx_nfa_is_active_q &&
-      gx_nfa_parent_open && !gx_nfa_pre_read_q && !gx_nfa_rd_req;
+      gx_nfa_parent_open && !gx_nfa_stream_ok && !gx_nfa_pre_read_q && !gx_nfa_rd_req;
   wire gx_nfa_ev_other = gx_nfa_ev_valid && (gx_nfa_ev_kind == GX_TE_END ||
       gx_nfa_ev_kind == GX_TE_DOC_END || gx_nfa_ev_kind == GX_TE_EXC);
   wire gx_nfa_ev_other_drop = gx_nfa_fr_drop_q && gx_nfa_ev_kind != GX_TE_DOC_END;
@@ -297,23 +327,221 @@ module gx_nfa (
     gx_nfa_ev_code, gx_nfa_ev_status, gx_nfa_ev_off, gx_nfa_ev_empty, gx_nfa_fr_s, gx_nfa_bq_kind
   };
 
-  // Issue stage: every state of a word goes to its lane's queue in the same cycle
+  // Operations towards the stack, seen as they are accepted
+  wire gx_nfa_op_take = gx_nfa_op_valid && gx_stk_op_ready;
+  wire gx_nfa_op_adds = gx_nfa_op_take && gx_nfa_op_mask != {SPW{1'b0}};
+  reg [TAG_W-1:0] gx_nfa_op_tag_q;
+  reg [SEQ_W-1:0] gx_nfa_cap_seq_q;
+
+  // Stream queue: the operations of the newest segment, captured from its begin up to its
+  // commit, for a first child that issues them as they leave. A begin empties the queue
+  // unless the issue stage still streams the segment that the queue holds.
+  reg [SC_W-1:0] gx_nfa_sc_q[0:SC_DEPTH-1];
+  reg [SC_DEPTH-1:0] gx_nfa_sc_pend_q;
+  reg [SPW-1:0] gx_nfa_sc_mask_q[0:SC_DEPTH-1];
+  reg [SC_IW:0] gx_nfa_sc_count_q;
+  reg [SC_IW-1:0] gx_nfa_sc_rd_q, gx_nfa_sc_wr_q;
+  reg [SEQ_W-1:0] gx_nfa_sc_seg_q;
+  reg gx_nfa_sc_open_q;
+  reg gx_nfa_sc_intact_q;
+  reg [SEQ_W-1:0] gx_nfa_sc_prev_seg_q;
+  reg [SKIP_W-1:0] gx_nfa_sc_kept_q;
+  reg [SKIP_W-1:0] gx_nfa_sc_prev_kept_q;
+  wire gx_nfa_sc_needed = gx_nfa_is_active_q && gx_nfa_is_stream_q &&
+      gx_nfa_is_pseq_q == gx_nfa_sc_seg_q;
+  wire gx_nfa_sc_flush = gx_nfa_op_take && gx_nfa_op_begin && !gx_nfa_sc_needed;
+  wire gx_nfa_sc_in = gx_nfa_op_take && (gx_nfa_op_begin || gx_nfa_sc_open_q) &&
+      !gx_nfa_op_pop && !gx_nfa_op_reset &&
+      (gx_nfa_op_mask != {SPW{1'b0}} || gx_nfa_op_commit);
+  wire [SC_IW:0] gx_nfa_sc_held = gx_nfa_sc_flush ? {(SC_IW + 1) {1'b0}} : gx_nfa_sc_count_q;
+  wire gx_nfa_sc_room = gx_nfa_sc_held != SC_DEPTH;
+  wire gx_nfa_sc_intact_in = gx_nfa_op_begin ? 1'b1 : gx_nfa_sc_intact_q;
+  wire gx_nfa_sc_write = gx_nfa_sc_in && gx_nfa_sc_room && gx_nfa_sc_intact_in;
+  wire [SEQ_W-1:0] gx_nfa_sc_seg_in = gx_nfa_op_begin ? gx_nfa_cap_seq_q + 1'b1 : gx_nfa_sc_seg_q;
+  wire gx_nfa_sc_pop;
+
+  // Head of the stream queue, with a verdict that arrives in this cycle applied
+  wire [SC_W-1:0] gx_nfa_sc_head = gx_nfa_sc_q[gx_nfa_sc_rd_q];
+  wire [SEQ_W-1:0] gx_nfa_sc_head_seq = gx_nfa_sc_head[0+:SEQ_W];
+  wire gx_nfa_sc_head_last = gx_nfa_sc_head[SEQ_W];
+  wire [TAG_W-1:0] gx_nfa_sc_head_tag = gx_nfa_sc_head[SEQ_W+3+:TAG_W];
+  wire [SPW-1:0] gx_nfa_sc_head_marks = gx_nfa_sc_head[SEQ_W+3+TAG_W+SPW+:SPW];
+  wire [SPW*GX_STATE_W-1:0] gx_nfa_sc_head_states = gx_nfa_sc_head[SEQ_W+3+TAG_W+2*SPW+:SPW*GX_STATE_W];
+  wire gx_nfa_sc_head_pend = gx_nfa_sc_pend_q[gx_nfa_sc_rd_q];
+  wire gx_nfa_sc_head_hit = gx_nfa_sc_head_pend && gx_nfa_dv_valid &&
+      gx_nfa_dv_tag == gx_nfa_sc_head_tag;
+  wire [SPW-1:0] gx_nfa_sc_head_mask = gx_nfa_sc_mask_q[gx_nfa_sc_rd_q] &
+      ~(gx_nfa_sc_head_hit ? gx_nfa_dv_dup : {SPW{1'b0}});
+  wire gx_nfa_sc_head_ok = gx_nfa_sc_count_q != {(SC_IW + 1) {1'b0}} &&
+      gx_nfa_sc_head_seq == gx_nfa_is_pseq_q;
+
+  integer e;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_nfa_op_tag_q <= {TAG_W{1'b0}};
+      gx_nfa_dv_tag <= {TAG_W{1'b0}};
+      gx_nfa_cap_seq_q <= {SEQ_W{1'b0}};
+      gx_nfa_sc_count_q <= {(SC_IW + 1) {1'b0}};
+      gx_nfa_sc_rd_q <= {SC_IW{1'b0}};
+      gx_nfa_sc_wr_q <= {SC_IW{1'b0}};
+      gx_nfa_sc_seg_q <= {SEQ_W{1'b0}};
+      gx_nfa_sc_open_q <= 1'b0;
+      gx_nfa_sc_intact_q <= 1'b0;
+      gx_nfa_sc_prev_seg_q <= {SEQ_W{1'b0}};
+      gx_nfa_sc_pend_q <= {SC_DEPTH{1'b0}};
+      for (e = 0; e < SC_DEPTH; e = e + 1) begin
+        gx_nfa_sc_q[e] <= {SC_W{1'b0}};
+        gx_nfa_sc_mask_q[e] <= {SPW{1'b0}};
+      end
+    end else begin
+      if (gx_nfa_op_adds) gx_nfa_op_tag_q <= gx_nfa_op_tag_q + 1'b1;
+      if (gx_nfa_dv_valid) gx_nfa_dv_tag <= gx_nfa_dv_tag + 1'b1;
+
+      // Apply each verdict to the words still queued
+      for (e = 0; e < SC_DEPTH; e = e + 1) begin
+        if (gx_nfa_sc_pend_q[e] && gx_nfa_dv_valid &&
+            gx_nfa_dv_tag == gx_nfa_sc_q[e][SEQ_W+3+:TAG_W]) begin
+          gx_nfa_sc_pend_q[e] <= 1'b0;
+          gx_nfa_sc_mask_q[e] <= gx_nfa_sc_mask_q[e] & ~gx_nfa_dv_dup;
+        end
+      end
+
+      // Follow the segments as their operations leave
+      if (gx_nfa_op_take && gx_nfa_op_begin) begin
+        gx_nfa_cap_seq_q <= gx_nfa_cap_seq_q + 1'b1;
+        gx_nfa_sc_seg_q <= gx_nfa_sc_seg_in;
+        gx_nfa_sc_prev_seg_q <= gx_nfa_sc_seg_q;
+        gx_nfa_sc_intact_q <= 1'b1;
+      end
+      if (gx_nfa_op_take) begin
+        if (gx_nfa_op_commit || gx_nfa_op_reset) gx_nfa_sc_open_q <= 1'b0;
+        else if (gx_nfa_op_begin) gx_nfa_sc_open_q <= 1'b1;
+      end
+      if (gx_nfa_sc_in && !(gx_nfa_sc_room && gx_nfa_sc_intact_in)) gx_nfa_sc_intact_q <= 1'b0;
+
+      // Queue the captured word and take the issued one
+      gx_nfa_sc_count_q <= gx_nfa_sc_held + gx_nfa_sc_write - (gx_nfa_sc_pop && !gx_nfa_sc_flush);
+      if (gx_nfa_sc_flush) begin
+        gx_nfa_sc_rd_q <= gx_nfa_sc_wr_q;
+        gx_nfa_sc_wr_q <= gx_nfa_sc_wr_q + {{(SC_IW - 1) {1'b0}}, gx_nfa_sc_write};
+      end else begin
+        if (gx_nfa_sc_pop) gx_nfa_sc_rd_q <= gx_nfa_sc_rd_q + 1'b1;
+        if (gx_nfa_sc_write) gx_nfa_sc_wr_q <= gx_nfa_sc_wr_q + 1'b1;
+      end
+      if (gx_nfa_sc_write) begin
+        gx_nfa_sc_q[gx_nfa_sc_wr_q] <= {
+          gx_nfa_op_states,
+          gx_nfa_op_marks,
+          gx_nfa_op_mask,
+          gx_nfa_op_tag_q,
+          2'b00,
+          gx_nfa_op_commit,
+          gx_nfa_sc_seg_in
+        };
+        gx_nfa_sc_mask_q[gx_nfa_sc_wr_q] <= gx_nfa_op_mask;
+        gx_nfa_sc_pend_q[gx_nfa_sc_wr_q] <= (gx_nfa_op_mask & gx_nfa_op_marks) != {SPW{1'b0}};
+      end
+    end
+  end
+
+  assign gx_nfa_cap_seq = gx_nfa_cap_seq_q;
+  assign gx_nfa_sc_seg = gx_nfa_sc_seg_q;
+  assign gx_nfa_sc_intact = gx_nfa_sc_intact_q;
+
+  // Verdicts still to come for the operations with appends, to count the states that each
+  // captured segment kept
+  reg [VQ_W-1:0] gx_nfa_vq_q[0:VQ_DEPTH-1];
+  reg [VQ_IW:0] gx_nfa_vq_count_q;
+  reg [VQ_IW-1:0] gx_nfa_vq_rd_q, gx_nfa_vq_wr_q;
+  wire [VQ_W-1:0] gx_nfa_vq_head = gx_nfa_vq_q[gx_nfa_vq_rd_q];
+  wire gx_nfa_vq_captured = gx_nfa_vq_head[0];
+  wire [SEQ_W-1:0] gx_nfa_vq_seq = gx_nfa_vq_head[1+:SEQ_W];
+  wire [SPW-1:0] gx_nfa_vq_kept = gx_nfa_vq_head[1+SEQ_W+:SPW] & ~gx_nfa_dv_dup;
+  reg [PC_W-1:0] gx_nfa_vq_kept_n;
+  always @* begin
+    gx_nfa_vq_kept_n = {PC_W{1'b0}};
+    for (e = 0; e < SPW; e = e + 1) gx_nfa_vq_kept_n = gx_nfa_vq_kept_n + gx_nfa_vq_kept[e];
+  end
+  wire gx_nfa_vq_add = gx_nfa_dv_valid && gx_nfa_vq_captured;
+  wire [SKIP_W-1:0] gx_nfa_vq_add_n = {{(SKIP_W - PC_W) {1'b0}}, gx_nfa_vq_kept_n};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_nfa_vq_count_q <= {(VQ_IW + 1) {1'b0}};
+      gx_nfa_vq_rd_q <= {VQ_IW{1'b0}};
+      gx_nfa_vq_wr_q <= {VQ_IW{1'b0}};
+      gx_nfa_sc_kept_q <= {SKIP_W{1'b0}};
+      gx_nfa_sc_prev_kept_q <= {SKIP_W{1'b0}};
+      for (e = 0; e < VQ_DEPTH; e = e + 1) gx_nfa_vq_q[e] <= {VQ_W{1'b0}};
+    end else begin
+      gx_nfa_vq_count_q <= gx_nfa_vq_count_q + gx_nfa_op_adds - gx_nfa_dv_valid;
+      if (gx_nfa_op_adds) begin
+        gx_nfa_vq_q[gx_nfa_vq_wr_q] <= {gx_nfa_op_mask, gx_nfa_sc_seg_in, gx_nfa_sc_write};
+        gx_nfa_vq_wr_q <= gx_nfa_vq_wr_q + 1'b1;
+      end
+      if (gx_nfa_dv_valid) gx_nfa_vq_rd_q <= gx_nfa_vq_rd_q + 1'b1;
+      if (gx_nfa_op_take && gx_nfa_op_begin) begin
+        gx_nfa_sc_prev_kept_q <= gx_nfa_sc_kept_q +
+            ((gx_nfa_vq_add && gx_nfa_vq_seq == gx_nfa_sc_seg_q) ? gx_nfa_vq_add_n : {SKIP_W{1'b0}});
+        gx_nfa_sc_kept_q <= {SKIP_W{1'b0}};
+      end else if (gx_nfa_vq_add) begin
+        if (gx_nfa_vq_seq == gx_nfa_sc_seg_q)
+          gx_nfa_sc_kept_q <= gx_nfa_sc_kept_q + gx_nfa_vq_add_n;
+        else if (gx_nfa_vq_seq == gx_nfa_sc_prev_seg_q)
+          gx_nfa_sc_prev_kept_q <= gx_nfa_sc_prev_kept_q + gx_nfa_vq_add_n;
+      end
+    end
+  end
+
+  // Issue stage: every state of a word goes to its lane's queue in the same cycle, and a
+  // spread state to every lane
+  reg [SPW-1:0] gx_nfa_is_spread_q;
   wire [GX_LANES-1:0] gx_nfa_iq_ready;
+  reg [SPW-1:0] gx_nfa_iq_home[0:GX_LANES-1];
   reg [SPW-1:0] gx_nfa_iq_want[0:GX_LANES-1];
   always @* begin
     for (l = 0; l < GX_LANES; l = l + 1) begin
-      for (i = 0; i < SPW; i = i + 1)
-      gx_nfa_iq_want[l][i] = gx_nfa_is_mask_q[i] &&
-          (gx_nfa_is_states_q[i*GX_STATE_W+:GX_STATE_W] & LANE_MASK) == l[GX_STATE_W-1:0];
+      for (i = 0; i < SPW; i = i + 1) begin
+        gx_nfa_iq_home[l][i] =
+            (gx_nfa_is_states_q[i*GX_STATE_W+:GX_STATE_W] & LANE_MASK) == l[GX_STATE_W-1:0];
+        gx_nfa_iq_want[l][i] = gx_nfa_is_mask_q[i] &&
+            ((gx_nfa_is_states_q[i*GX_STATE_W+:GX_STATE_W] & LANE_MASK) == l[GX_STATE_W-1:0] ||
+             (GX_LANES > 1 && gx_nfa_is_spread_q[i]));
+      end
     end
   end
   wire gx_nfa_is_take = gx_nfa_is_active_q && gx_nfa_is_wvalid_q && (&gx_nfa_iq_ready);
   wire gx_nfa_is_finish = gx_nfa_is_take && gx_nfa_is_last_q;
-  wire gx_nfa_is_need = gx_nfa_is_active_q && (gx_nfa_is_stk_q || gx_nfa_is_pc_q) &&
+  wire gx_nfa_is_need = gx_nfa_is_active_q &&
+      (gx_nfa_is_stk_q || gx_nfa_is_pc_q || gx_nfa_is_stream_q) &&
       (!gx_nfa_is_wvalid_q || (gx_nfa_is_take && !gx_nfa_is_last_q));
   assign gx_nfa_pw_ready = gx_nfa_is_need && gx_nfa_is_stk_q;
   wire gx_nfa_is_load = gx_nfa_is_need && gx_nfa_is_stk_q && gx_stk_pw_valid;
   wire gx_nfa_pc_load = gx_nfa_is_need && gx_nfa_is_pc_q;
+
+  // Take streamed words of the parent's segment. When the capture lost words, the child
+  // reads the committed segment from the stack instead, past the states it already took.
+  wire gx_nfa_sc_load = gx_nfa_is_need && gx_nfa_is_stream_q && gx_nfa_sc_head_ok;
+  assign gx_nfa_sc_pop = gx_nfa_sc_load;
+  wire gx_nfa_commit_wait;
+  // The parent's commit has been answered once no commit but the child's own is owed
+  wire gx_nfa_fall_back = gx_nfa_is_need && gx_nfa_is_stream_q && gx_nfa_is_broken_q &&
+      !gx_nfa_sc_head_ok && gx_nfa_commits_owed_q == {{(OWE_W - 1) {1'b0}}, gx_nfa_is_own_q} &&
+      !gx_nfa_commit_wait && !gx_nfa_rd_req;
+  wire [SKIP_W-1:0] gx_nfa_kept_of_parent = (gx_nfa_is_pseq_q == gx_nfa_sc_seg_q) ?
+      gx_nfa_sc_kept_q : gx_nfa_sc_prev_kept_q;
+
+  // Drop the states of a stack word that the stream already gave
+  reg [SPW-1:0] gx_nfa_pw_keep;
+  reg [SKIP_W-1:0] gx_nfa_pw_seen;
+  always @* begin
+    gx_nfa_pw_seen = {SKIP_W{1'b0}};
+    for (i = 0; i < SPW; i = i + 1) begin
+      gx_nfa_pw_keep[i] = gx_stk_pw_mask[i] && gx_nfa_pw_seen >= gx_nfa_is_skip_q;
+      gx_nfa_pw_seen = gx_nfa_pw_seen + gx_stk_pw_mask[i];
+    end
+  end
+  wire [SKIP_W-1:0] gx_nfa_skip_left = (gx_nfa_pw_seen >= gx_nfa_is_skip_q) ? {SKIP_W{1'b0}} :
+      gx_nfa_is_skip_q - gx_nfa_pw_seen;
 
   // Parent cache: a sibling reuses its parent's words without reading the stack
   reg gx_nfa_pc_valid_q;
@@ -326,6 +554,8 @@ module gx_nfa (
   wire [SPW*(GX_STATE_W+1)-1:0] gx_nfa_pc_word = gx_nfa_pc_words_q[gx_nfa_pc_idx_q];
   wire gx_nfa_pc_last = {1'b0, gx_nfa_pc_idx_q} + 1'b1 == gx_nfa_pc_count_q;
   wire gx_nfa_pc_hit = gx_nfa_pc_valid_q && gx_nfa_pc_depth_q == gx_nfa_fr_depth_q;
+  wire gx_nfa_launch_stream = gx_nfa_launch && gx_nfa_fr_depth_q != {GX_DEPTH_W{1'b0}} &&
+      !gx_nfa_pc_hit && gx_nfa_stream_ok;
 
   // A pop of the cached depth or a document end makes the cache stale
   wire gx_nfa_pc_stale = gx_nfa_ev_other_go && !gx_nfa_ev_other_drop &&
@@ -370,6 +600,8 @@ module gx_nfa (
           .gx_nfa_iq_step     (gx_nfa_is_step_q),
           .gx_nfa_iq_pend     (gx_nfa_is_pend_q),
           .gx_nfa_iq_marks    (gx_nfa_is_marks_q),
+          .gx_nfa_iq_home     (gx_nfa_iq_home[gl]),
+          .gx_nfa_iq_spread   (gx_nfa_is_spread_q),
           .gx_nfa_iq_tag      (gx_nfa_is_tag_q),
           .gx_nfa_dv_valid    (gx_nfa_dv_valid),
           .gx_nfa_dv_tag      (gx_nfa_dv_tag),
@@ -401,7 +633,9 @@ module gx_nfa (
   endgenerate
 
   // Collector, outcome and accept events
-  gx_nfa_col u_col (
+  gx_nfa_col #(
+      .EARLY_RESOLVE(EARLY_RESOLVE)
+  ) u_col (
       .clk               (clk),
       .rst_n             (rst_n),
       .gx_nfa_bq_push    (gx_nfa_bq_push),
@@ -442,6 +676,7 @@ module gx_nfa (
       .gx_nfa_op_blocked (gx_nfa_back_stalled),
       .gx_nfa_credit_ret (gx_nfa_credit_ret),
       .gx_nfa_table_fault(gx_nfa_table_fault),
+      .gx_nfa_commit_wait(gx_nfa_commit_wait),
       .gx_nfa_busy       (gx_nfa_col_busy)
   );
 
@@ -485,7 +720,8 @@ module gx_nfa (
       gx_nfa_pc_count_q <= {(PC_IW + 1) {1'b0}};
       gx_nfa_pc_idx_q <= {PC_IW{1'b0}};
     end else begin
-      if (gx_nfa_launch && gx_nfa_fr_depth_q != {GX_DEPTH_W{1'b0}} && !gx_nfa_pc_hit) begin
+      if (gx_nfa_launch && gx_nfa_fr_depth_q != {GX_DEPTH_W{1'b0}} && !gx_nfa_pc_hit &&
+          !gx_nfa_stream_ok) begin
         gx_nfa_pc_valid_q <= 1'b0;
         gx_nfa_pc_fill_q <= 1'b1;
         gx_nfa_pc_spoiled_q <= 1'b0;
@@ -538,13 +774,14 @@ module gx_nfa (
   reg [GX_SYM_W-1:0] gx_nfa_nx_sym;
   reg [SPW*GX_TBKT_W-1:0] gx_nfa_nx_bkts;
   wire gx_nfa_nx_write = (gx_nfa_launch && (gx_nfa_fr_depth_q == {GX_DEPTH_W{1'b0}} ||
-      gx_nfa_pc_hit)) || gx_nfa_is_load || gx_nfa_pc_load;
+      gx_nfa_pc_hit)) || gx_nfa_is_load || gx_nfa_pc_load || gx_nfa_sc_load;
   always @* begin
     gx_nfa_nx_sym = gx_nfa_launch ? gx_nfa_ev_sym : gx_nfa_pb_sym_q[gx_nfa_is_step_q];
     if (gx_nfa_launch)
       gx_nfa_nx_states = (gx_nfa_fr_depth_q == {GX_DEPTH_W{1'b0}}) ?
           {{(SPW - 1) * GX_STATE_W{1'b0}}, gx_csr_start_state} : gx_nfa_pc_states0;
     else if (gx_nfa_is_load) gx_nfa_nx_states = gx_stk_pw_states;
+    else if (gx_nfa_sc_load) gx_nfa_nx_states = gx_nfa_sc_head_states;
     else gx_nfa_nx_states = gx_nfa_pc_states;
     for (i = 0; i < SPW; i = i + 1)
     gx_nfa_nx_bkts[i*GX_TBKT_W+:GX_TBKT_W] = gx_nfa_bucket_of(
@@ -553,9 +790,21 @@ module gx_nfa (
     );
   end
 
+  // Mark the spread states of the next word
+  reg [SPW-1:0] gx_nfa_nx_spread;
+  always @* begin
+    for (i = 0; i < SPW; i = i + 1)
+    gx_nfa_nx_spread[i] = {1'b0, gx_nfa_nx_states[i*GX_STATE_W+:GX_STATE_W]} >= gx_csr_spread_first;
+  end
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) gx_nfa_is_bkts_q <= {SPW * GX_TBKT_W{1'b0}};
-    else if (gx_nfa_nx_write) gx_nfa_is_bkts_q <= gx_nfa_nx_bkts;
+    if (!rst_n) begin
+      gx_nfa_is_bkts_q   <= {SPW * GX_TBKT_W{1'b0}};
+      gx_nfa_is_spread_q <= {SPW{1'b0}};
+    end else if (gx_nfa_nx_write) begin
+      gx_nfa_is_bkts_q   <= gx_nfa_nx_bkts;
+      gx_nfa_is_spread_q <= gx_nfa_nx_spread;
+    end
   end
 
   // Front and issue registers
@@ -581,6 +830,17 @@ module gx_nfa (
       gx_nfa_is_mask_q <= {SPW{1'b0}};
       gx_nfa_is_states_q <= {SPW * GX_STATE_W{1'b0}};
       gx_nfa_is_last_q <= 1'b0;
+      gx_nfa_is_pend_q <= 1'b0;
+      gx_nfa_is_marks_q <= {SPW{1'b0}};
+      gx_nfa_is_tag_q <= {TAG_W{1'b0}};
+      gx_nfa_is_stream_q <= 1'b0;
+      gx_nfa_is_broken_q <= 1'b0;
+      gx_nfa_is_pseq_q <= {SEQ_W{1'b0}};
+      gx_nfa_is_pdepth_q <= {GX_DEPTH_W{1'b0}};
+      gx_nfa_is_skip_q <= {SKIP_W{1'b0}};
+      gx_nfa_is_own_q <= 1'b0;
+      gx_nfa_claim_v_q <= 1'b0;
+      gx_nfa_claim_seq_q <= {SEQ_W{1'b0}};
       gx_nfa_rd_req <= 1'b0;
       gx_nfa_rd_depth <= {GX_DEPTH_W{1'b0}};
       gx_nfa_rd_live <= 1'b0;
@@ -618,6 +878,19 @@ module gx_nfa (
         gx_nfa_is_active_q <= 1'b1;
         gx_nfa_is_step_q <= gx_nfa_fr_s;
         gx_nfa_is_pc_q <= 1'b0;
+        gx_nfa_is_stream_q <= 1'b0;
+        gx_nfa_is_broken_q <= 1'b0;
+        gx_nfa_is_pend_q <= 1'b0;
+        gx_nfa_is_skip_q <= {SKIP_W{1'b0}};
+        gx_nfa_is_pseq_q <= gx_nfa_fr_seq_q;
+        gx_nfa_is_pdepth_q <= gx_nfa_fr_depth_q;
+        gx_nfa_is_own_q <= !gx_nfa_ev_empty;
+        if (gx_nfa_launch_stream) begin
+          gx_nfa_claim_v_q <= 1'b1;
+          gx_nfa_claim_seq_q <= gx_nfa_fr_seq_q;
+        end else if (!gx_nfa_ev_empty) begin
+          gx_nfa_claim_v_q <= 1'b0;
+        end
         if (gx_nfa_fr_depth_q == {GX_DEPTH_W{1'b0}}) begin
           gx_nfa_is_stk_q <= 1'b0;
           gx_nfa_is_states_q <= {{(SPW - 1) * GX_STATE_W{1'b0}}, gx_csr_start_state};
@@ -631,6 +904,10 @@ module gx_nfa (
           gx_nfa_is_mask_q <= gx_nfa_pc_mask0;
           gx_nfa_is_states_q <= gx_nfa_pc_states0;
           gx_nfa_is_last_q <= gx_nfa_pc_count_q == {{PC_IW{1'b0}}, 1'b1};
+        end else if (gx_nfa_stream_ok) begin
+          gx_nfa_is_stk_q <= 1'b0;
+          gx_nfa_is_stream_q <= 1'b1;
+          gx_nfa_is_wvalid_q <= 1'b0;
         end else begin
           gx_nfa_is_stk_q <= 1'b1;
           gx_nfa_is_wvalid_q <= 1'b0;
@@ -653,19 +930,52 @@ module gx_nfa (
         else gx_nfa_fr_depth_q <= {GX_DEPTH_W{1'b0}};
       end
 
+      // Apply a verdict to the word in the issue stage
+      if (gx_nfa_is_pend_q && gx_nfa_dv_valid && gx_nfa_dv_tag == gx_nfa_is_tag_q &&
+          !gx_nfa_launch && !gx_nfa_is_take) begin
+        gx_nfa_is_pend_q <= 1'b0;
+        gx_nfa_is_mask_q <= gx_nfa_is_mask_q & ~gx_nfa_dv_dup;
+      end
+
+      // Note a capture that lost words of the streamed segment
+      if (gx_nfa_is_stream_q && gx_nfa_sc_in && !(gx_nfa_sc_room && gx_nfa_sc_intact_in) &&
+          gx_nfa_sc_seg_in == gx_nfa_is_pseq_q)
+        gx_nfa_is_broken_q <= 1'b1;
+
       // Issue parent words
       if (gx_nfa_is_load) begin
         gx_nfa_is_wvalid_q <= 1'b1;
-        gx_nfa_is_mask_q   <= gx_stk_pw_mask;
+        gx_nfa_is_mask_q   <= gx_nfa_pw_keep;
         gx_nfa_is_states_q <= gx_stk_pw_states;
         gx_nfa_is_last_q   <= gx_stk_pw_last;
+        gx_nfa_is_pend_q   <= 1'b0;
+        gx_nfa_is_skip_q   <= gx_nfa_skip_left;
       end else if (gx_nfa_pc_load) begin
         gx_nfa_is_wvalid_q <= 1'b1;
         gx_nfa_is_mask_q   <= gx_nfa_pc_mask;
         gx_nfa_is_states_q <= gx_nfa_pc_states;
         gx_nfa_is_last_q   <= gx_nfa_pc_last;
+        gx_nfa_is_pend_q   <= 1'b0;
+      end else if (gx_nfa_sc_load) begin
+        gx_nfa_is_wvalid_q <= 1'b1;
+        gx_nfa_is_mask_q   <= gx_nfa_sc_head_mask;
+        gx_nfa_is_marks_q  <= gx_nfa_sc_head_marks;
+        gx_nfa_is_states_q <= gx_nfa_sc_head_states;
+        gx_nfa_is_last_q   <= gx_nfa_sc_head_last;
+        gx_nfa_is_pend_q   <= gx_nfa_sc_head_pend && !gx_nfa_sc_head_hit;
+        gx_nfa_is_tag_q    <= gx_nfa_sc_head_tag;
+      end else if (gx_nfa_fall_back) begin
+        gx_nfa_is_wvalid_q <= 1'b0;
+        gx_nfa_is_stream_q <= 1'b0;
+        gx_nfa_is_stk_q <= 1'b1;
+        gx_nfa_is_skip_q <= gx_nfa_kept_of_parent;
+        gx_nfa_rd_req <= 1'b1;
+        gx_nfa_rd_depth <= gx_nfa_is_pdepth_q;
+        gx_nfa_rd_live <= 1'b0;
+        gx_nfa_rd_seq <= gx_nfa_is_pseq_q;
       end else if (gx_nfa_is_need) begin
         gx_nfa_is_wvalid_q <= 1'b0;
+        gx_nfa_is_pend_q   <= 1'b0;
       end
       if (gx_nfa_is_finish) begin
         gx_nfa_is_active_q <= 1'b0;
@@ -751,6 +1061,7 @@ module gx_nfa (
 
   // Idle when nothing is queued or in flight
   wire gx_nfa_idle_now = gx_nfa_tq_count_q == 2'd0 && !gx_nfa_is_active_q && !gx_nfa_col_busy &&
+      gx_nfa_vq_count_q == {(VQ_IW + 1) {1'b0}} &&
       gx_nfa_lane_busy == {GX_LANES{1'b0}} && gx_nfa_tb_state_q == TB_IDLE;
 
   // Register the flag, and drop it at once for an arriving tag event so that

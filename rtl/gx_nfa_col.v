@@ -1,5 +1,8 @@
 // NFA collector and step outcome
-module gx_nfa_col (
+module gx_nfa_col #(
+    // Resolve a step at its close when it cannot pass ACTIVE
+    parameter EARLY_RESOLVE = 1
+) (
     clk,
     rst_n,
     gx_nfa_bq_push,
@@ -40,6 +43,7 @@ module gx_nfa_col (
     gx_nfa_op_blocked,
     gx_nfa_credit_ret,
     gx_nfa_table_fault,
+    gx_nfa_commit_wait,
     gx_nfa_busy
 );
 
@@ -64,6 +68,11 @@ module gx_nfa_col (
   localparam AQ_IW = (SPW >= 8) ? 6 : 5;
   localparam AQ_DEPTH = 1 << AQ_IW;
   localparam CR_W = 6;
+  localparam BOUND_W = USED_W + 2;
+  localparam [BOUND_W-1:0] BOUND_MAX = {BOUND_W{1'b1}};
+  localparam [BOUND_W-1:0] ACTIVE_B = GX_ACTIVE;
+  localparam CQ_DEPTH = 8;
+  localparam CQ_IW = 3;
 
   localparam [1:0] BQ_STEP = 2'd0;
   localparam [1:0] BQ_POP = 2'd1;
@@ -110,6 +119,7 @@ module gx_nfa_col (
   output wire gx_nfa_op_blocked;
   output reg gx_nfa_credit_ret;
   output reg gx_nfa_table_fault;
+  output wire gx_nfa_commit_wait;
   output wire gx_nfa_busy;
 
   integer i;
@@ -249,7 +259,10 @@ module gx_nfa_col (
   reg [USED_W:0] gx_nfa_rs_q[0:OC_DEPTH-1];
   reg [OC_IW:0] gx_nfa_rs_count_q;
   reg [OC_IW-1:0] gx_nfa_rs_rd_q, gx_nfa_rs_wr_q;
-  wire gx_nfa_oc_room = gx_nfa_oc_count_q != OC_DEPTH;
+  reg [CQ_DEPTH-1:0] gx_nfa_cq_early_q;
+  reg [CQ_IW:0] gx_nfa_cq_count_q;
+  reg [CQ_IW-1:0] gx_nfa_cq_rd_q, gx_nfa_cq_wr_q;
+  wire gx_nfa_oc_room = gx_nfa_oc_count_q != OC_DEPTH && gx_nfa_cq_count_q != CQ_DEPTH;
   wire gx_nfa_oc_none = gx_nfa_oc_count_q == {(OC_IW + 1) {1'b0}};
 
   // Back command progress
@@ -309,6 +322,39 @@ module gx_nfa_col (
     end
   end
 
+  // Bound on the stack's used count: one for the start state plus the targets each open
+  // segment took before dedup, so that a step whose bound stays within ACTIVE resolves at
+  // its close without the stack's answer. A bound that saturated stays off until the reset.
+  reg [GX_DEPTH_W-1:0] gx_nfa_ub_depth_q;
+  reg [BOUND_W-1:0] gx_nfa_ub_used_q;
+  reg gx_nfa_ub_sat_q;
+  reg [BOUND_W-1:0] gx_nfa_ub_step_q;
+  reg [BOUND_W-1:0] gx_nfa_ub_seg_q[0:GX_DEPTH];
+  reg [3:0] gx_nfa_ub_picks;
+  always @* begin
+    gx_nfa_ub_picks = 4'd0;
+    for (i = 0; i < SPW; i = i + 1) gx_nfa_ub_picks = gx_nfa_ub_picks + gx_nfa_col_mask[i];
+  end
+  wire [BOUND_W:0] gx_nfa_ub_step_sum = {1'b0, gx_nfa_ub_step_q} +
+      ((gx_nfa_cmd_step && gx_nfa_col_en) ? {{(BOUND_W - 3) {1'b0}}, gx_nfa_ub_picks} :
+       {(BOUND_W + 1) {1'b0}});
+  wire [BOUND_W-1:0] gx_nfa_ub_step_all = gx_nfa_ub_step_sum[BOUND_W] ? BOUND_MAX :
+      gx_nfa_ub_step_sum[BOUND_W-1:0];
+  wire [BOUND_W:0] gx_nfa_ub_after_sum = {1'b0, gx_nfa_ub_used_q} + {1'b0, gx_nfa_ub_step_all};
+  wire gx_nfa_ub_after_sat = gx_nfa_ub_after_sum[BOUND_W] || gx_nfa_ub_step_sum[BOUND_W];
+  wire [BOUND_W-1:0] gx_nfa_ub_after = gx_nfa_ub_after_sat ? BOUND_MAX :
+      gx_nfa_ub_after_sum[BOUND_W-1:0];
+  wire gx_nfa_early = EARLY_RESOLVE != 0 && !gx_nfa_ub_sat_q && !gx_nfa_ub_after_sat && gx_nfa_ub_after <= ACTIVE_B;
+
+  // Count of the segment that a pop removes
+  reg [BOUND_W-1:0] gx_nfa_ub_top;
+  integer row;
+  always @* begin
+    gx_nfa_ub_top = {BOUND_W{1'b0}};
+    for (row = 0; row <= GX_DEPTH; row = row + 1)
+    if (gx_nfa_ub_depth_q == row[GX_DEPTH_W-1:0]) gx_nfa_ub_top = gx_nfa_ub_seg_q[row];
+  end
+
   // Table fault of the step being closed
   wire gx_nfa_step_table = |gx_nfa_lane_fault;
 
@@ -319,12 +365,16 @@ module gx_nfa_col (
   wire [GX_OFF_W-1:0] gx_nfa_oc_off = gx_nfa_oc_head[2+:GX_OFF_W];
   reg gx_nfa_doc_failed_q;
 
+  // Drop the commit response of a step that resolved at its close
+  wire gx_nfa_cq_early = gx_nfa_cq_early_q[gx_nfa_cq_rd_q];
+  wire gx_nfa_rs_push = gx_stk_cm_valid && !gx_nfa_cq_early;
+
   // Resolve on the commit response as it arrives when none is queued
   wire gx_nfa_rs_queued = gx_nfa_rs_count_q != {(OC_IW + 1) {1'b0}};
   wire [USED_W:0] gx_nfa_rs_head = gx_nfa_rs_queued ? gx_nfa_rs_q[gx_nfa_rs_rd_q] :
       {gx_stk_cm_ovf, gx_stk_cm_count};
   wire gx_nfa_oc_ready = !gx_nfa_oc_none &&
-      (!gx_nfa_oc_commit || gx_nfa_rs_queued || gx_stk_cm_valid);
+      (!gx_nfa_oc_commit || gx_nfa_rs_queued || gx_nfa_rs_push);
   wire gx_nfa_res_ovf = gx_nfa_oc_commit && gx_nfa_rs_head[USED_W];
   wire gx_nfa_res_fail = gx_nfa_oc_ready && (gx_nfa_oc_table || gx_nfa_res_ovf);
   // While a document end waits, every step that resolves belongs to that document
@@ -338,8 +388,10 @@ module gx_nfa_col (
 
   always @(posedge clk) begin
     if (gx_nfa_step_close)
-      gx_nfa_oc_q[gx_nfa_oc_wr_q] <= {gx_nfa_cmd_off, gx_nfa_step_table, !gx_nfa_cmd_empty};
-    if (gx_stk_cm_valid) gx_nfa_rs_q[gx_nfa_rs_wr_q] <= {gx_stk_cm_ovf, gx_stk_cm_count};
+      gx_nfa_oc_q[gx_nfa_oc_wr_q] <= {
+        gx_nfa_cmd_off, gx_nfa_step_table, !gx_nfa_cmd_empty && !gx_nfa_early
+      };
+    if (gx_nfa_rs_push) gx_nfa_rs_q[gx_nfa_rs_wr_q] <= {gx_stk_cm_ovf, gx_stk_cm_count};
   end
 
   // Document end and exception towards the output
@@ -400,6 +452,15 @@ module gx_nfa_col (
       gx_nfa_rs_count_q <= {(OC_IW + 1) {1'b0}};
       gx_nfa_rs_rd_q <= {OC_IW{1'b0}};
       gx_nfa_rs_wr_q <= {OC_IW{1'b0}};
+      gx_nfa_cq_early_q <= {CQ_DEPTH{1'b0}};
+      gx_nfa_cq_count_q <= {(CQ_IW + 1) {1'b0}};
+      gx_nfa_cq_rd_q <= {CQ_IW{1'b0}};
+      gx_nfa_cq_wr_q <= {CQ_IW{1'b0}};
+      gx_nfa_ub_depth_q <= {GX_DEPTH_W{1'b0}};
+      gx_nfa_ub_used_q <= {{(BOUND_W - 1) {1'b0}}, 1'b1};
+      gx_nfa_ub_sat_q <= 1'b0;
+      gx_nfa_ub_step_q <= {BOUND_W{1'b0}};
+      for (row = 0; row <= GX_DEPTH; row = row + 1) gx_nfa_ub_seg_q[row] <= {BOUND_W{1'b0}};
       gx_nfa_credit_q <= {CR_W{1'b0}};
       gx_nfa_credit_ret <= 1'b0;
       gx_nfa_table_fault <= 1'b0;
@@ -413,9 +474,35 @@ module gx_nfa_col (
       gx_nfa_oc_count_q <= gx_nfa_oc_count_q + gx_nfa_step_close - gx_nfa_resolve;
       if (gx_nfa_step_close) gx_nfa_oc_wr_q <= gx_nfa_oc_wr_q + 1'b1;
       if (gx_nfa_resolve) gx_nfa_oc_rd_q <= gx_nfa_oc_rd_q + 1'b1;
-      gx_nfa_rs_count_q <= gx_nfa_rs_count_q + gx_stk_cm_valid -
+      gx_nfa_rs_count_q <= gx_nfa_rs_count_q + gx_nfa_rs_push -
           (gx_nfa_resolve && gx_nfa_oc_commit);
-      if (gx_stk_cm_valid) gx_nfa_rs_wr_q <= gx_nfa_rs_wr_q + 1'b1;
+      if (gx_nfa_rs_push) gx_nfa_rs_wr_q <= gx_nfa_rs_wr_q + 1'b1;
+
+      // Note for each commit whether its step resolved at the close
+      gx_nfa_cq_count_q <= gx_nfa_cq_count_q + gx_nfa_commit_sent - gx_stk_cm_valid;
+      if (gx_nfa_commit_sent) begin
+        gx_nfa_cq_early_q[gx_nfa_cq_wr_q] <= gx_nfa_early;
+        gx_nfa_cq_wr_q <= gx_nfa_cq_wr_q + 1'b1;
+      end
+      if (gx_stk_cm_valid) gx_nfa_cq_rd_q <= gx_nfa_cq_rd_q + 1'b1;
+
+      // Follow the stack's depth and the bound on its used count
+      if (gx_nfa_step_close) gx_nfa_ub_step_q <= {BOUND_W{1'b0}};
+      else if (gx_nfa_cmd_step && gx_nfa_col_en) gx_nfa_ub_step_q <= gx_nfa_ub_step_all;
+      if (gx_nfa_cmd_end) begin
+        gx_nfa_ub_depth_q <= {GX_DEPTH_W{1'b0}};
+        gx_nfa_ub_used_q <= {{(BOUND_W - 1) {1'b0}}, 1'b1};
+        gx_nfa_ub_sat_q <= 1'b0;
+      end else if (gx_nfa_cmd_pop) begin
+        gx_nfa_ub_depth_q <= gx_nfa_ub_depth_q - 1'b1;
+        gx_nfa_ub_used_q <= gx_nfa_ub_used_q - gx_nfa_ub_top;
+      end else if (gx_nfa_commit_sent) begin
+        gx_nfa_ub_depth_q <= gx_nfa_ub_depth_q + 1'b1;
+        gx_nfa_ub_used_q <= gx_nfa_ub_after;
+        if (gx_nfa_ub_after_sat) gx_nfa_ub_sat_q <= 1'b1;
+        for (row = 0; row <= GX_DEPTH; row = row + 1)
+        if (gx_nfa_ub_depth_q + 1'b1 == row[GX_DEPTH_W-1:0]) gx_nfa_ub_seg_q[row] <= gx_nfa_ub_step_all;
+      end
       if (gx_nfa_resolve && gx_nfa_oc_commit) gx_nfa_rs_rd_q <= gx_nfa_rs_rd_q + 1'b1;
 
       // Raise each document's failure once
@@ -448,9 +535,10 @@ module gx_nfa_col (
     end
   end
 
+  assign gx_nfa_commit_wait = gx_nfa_cq_count_q != {(CQ_IW + 1) {1'b0}};
   assign gx_nfa_busy = gx_nfa_bq_count_q != {(BQ_IW + 1) {1'b0}} || gx_nfa_cmd_valid_q ||
       !gx_nfa_oc_none || gx_nfa_aq_count != {(AQ_IW + 1) {1'b0}} || gx_nfa_ae_valid ||
       gx_nfa_op_valid || gx_nfa_sk_valid_q || gx_nfa_credit_q != {CR_W{1'b0}} || gx_nfa_credit_ret ||
-      gx_nfa_fail_pending || gx_nfa_end_wait_q;
+      gx_nfa_fail_pending || gx_nfa_end_wait_q || gx_nfa_cq_count_q != {(CQ_IW + 1) {1'b0}};
 
 endmodule

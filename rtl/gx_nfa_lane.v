@@ -8,6 +8,8 @@ module gx_nfa_lane (
     gx_nfa_iq_step,
     gx_nfa_iq_pend,
     gx_nfa_iq_marks,
+    gx_nfa_iq_home,
+    gx_nfa_iq_spread,
     gx_nfa_iq_tag,
     gx_nfa_dv_valid,
     gx_nfa_dv_tag,
@@ -61,7 +63,7 @@ module gx_nfa_lane (
   localparam HOP_W = 6;
   localparam PEND_W = 6;
   localparam HA_W = GX_STATE_W - GX_NBANK_W;
-  localparam PQ_W = STEP_W + GX_STATE_W + GX_TBKT_W;
+  localparam PQ_W = STEP_W + GX_STATE_W + 2 * GX_TBKT_W + 4;
   localparam TAG_W = 3;
   localparam SLOT_IW = (SPW >= 8) ? 3 : (SPW >= 4) ? 2 : 1;
 
@@ -73,6 +75,8 @@ module gx_nfa_lane (
   input wire [STEP_W-1:0] gx_nfa_iq_step;
   input wire gx_nfa_iq_pend;
   input wire [SPW-1:0] gx_nfa_iq_marks;
+  input wire [SPW-1:0] gx_nfa_iq_home;
+  input wire [SPW-1:0] gx_nfa_iq_spread;
   input wire [TAG_W-1:0] gx_nfa_iq_tag;
   input wire gx_nfa_dv_valid;
   input wire [TAG_W-1:0] gx_nfa_dv_tag;
@@ -116,6 +120,8 @@ module gx_nfa_lane (
   reg [IQ_DEPTH-1:0] gx_nfa_iq_dead_q;
   reg [TAG_W-1:0] gx_nfa_iq_tag_q[0:IQ_DEPTH-1];
   reg [SLOT_IW-1:0] gx_nfa_iq_pos_q[0:IQ_DEPTH-1];
+  reg [IQ_DEPTH-1:0] gx_nfa_iq_home_q;
+  reg [IQ_DEPTH-1:0] gx_nfa_iq_spread_q;
   reg [IQ_IW:0] gx_nfa_iq_count_q;
   reg [IQ_IW-1:0] gx_nfa_iq_rd_q, gx_nfa_iq_wr_q;
   reg [IQ_IW:0] gx_nfa_iq_all;
@@ -187,6 +193,10 @@ module gx_nfa_lane (
   wire [TAG_W-1:0] gx_nfa_in_tag = gx_nfa_iq_empty ? gx_nfa_iq_tag : gx_nfa_iq_tag_q[gx_nfa_iq_rd_q];
   wire [SLOT_IW-1:0] gx_nfa_in_pos = gx_nfa_iq_empty ? gx_nfa_byp_pos :
       gx_nfa_iq_pos_q[gx_nfa_iq_rd_q];
+  wire gx_nfa_in_home = gx_nfa_iq_empty ? gx_nfa_iq_home[gx_nfa_byp_pos] :
+      gx_nfa_iq_home_q[gx_nfa_iq_rd_q];
+  wire gx_nfa_in_spread = gx_nfa_iq_empty ? gx_nfa_iq_spread[gx_nfa_byp_pos] :
+      gx_nfa_iq_spread_q[gx_nfa_iq_rd_q];
 
   // Write the queue, and apply a verdict to every entry still waiting for one
   always @(posedge clk or negedge rst_n) begin
@@ -231,6 +241,8 @@ module gx_nfa_lane (
         gx_nfa_iq_step_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_step;
         gx_nfa_iq_tag_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_tag;
         gx_nfa_iq_pos_q[gx_nfa_iq_slot[i]] <= i[SLOT_IW-1:0];
+        gx_nfa_iq_home_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_home[i];
+        gx_nfa_iq_spread_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_spread[i];
       end
     end
   end
@@ -239,14 +251,17 @@ module gx_nfa_lane (
   reg [3:0] gx_nfa_pq_count_q;
   reg gx_nfa_r1_v, gx_nfa_r2_v;
   reg gx_nfa_r1_hdr, gx_nfa_r2_hdr;
-  wire [4:0] gx_nfa_pq_used = {1'b0, gx_nfa_pq_count_q} + (gx_nfa_r1_v && gx_nfa_r1_hdr) +
-      (gx_nfa_r2_v && gx_nfa_r2_hdr);
+  reg gx_nfa_r1_first, gx_nfa_r2_first;
+  wire [4:0] gx_nfa_pq_used = {1'b0, gx_nfa_pq_count_q} +
+      (gx_nfa_r1_v && (gx_nfa_r1_hdr || gx_nfa_r1_first)) +
+      (gx_nfa_r2_v && (gx_nfa_r2_hdr || gx_nfa_r2_first));
   wire gx_nfa_in_room = gx_nfa_pq_used < PQ_DEPTH;
 
   // Chain continuations
   reg [CHAINS-1:0] gx_nfa_cs_v_q;
   reg [STEP_W-1:0] gx_nfa_cs_step_q[0:CHAINS-1];
   reg [CHAINS-1:0] gx_nfa_cs_wild_q;
+  reg [CHAINS-1:0] gx_nfa_cs_other_q;
   reg [GX_STATE_W-1:0] gx_nfa_cs_state_q[0:CHAINS-1];
   reg [GX_TBKT_W-1:0] gx_nfa_cs_bkt_q[0:CHAINS-1];
   reg [HOP_W-1:0] gx_nfa_cs_hop_q[0:CHAINS-1];
@@ -260,20 +275,23 @@ module gx_nfa_lane (
   reg [SLOTS-1:0] gx_nfa_of_taken_q[0:NSTEP-1];
 
   // Count groups headed for each step's FIFO
-  reg [3:0] gx_nfa_infl[0:NSTEP-1];
+  // Sum in a plain variable, because an array that a combinational block reads back reads
+  // as a loop to the proof's SMT writer
+  reg [3:0] gx_nfa_infl;
   reg [2:0] gx_nfa_cs_busy;
   reg [NSTEP-1:0] gx_nfa_credit;
   reg [STEP_W-1:0] gx_nfa_r1_step, gx_nfa_r2_step;
   always @* begin
     gx_nfa_cs_busy = 3'd0;
+    gx_nfa_infl = 4'd0;
     for (k = 0; k < NSTEP; k = k + 1) begin
-      gx_nfa_infl[k] = gx_nfa_of_count_q[k];
-      if (gx_nfa_r1_v && gx_nfa_r1_step == k[STEP_W-1:0]) gx_nfa_infl[k] = gx_nfa_infl[k] + 1'b1;
-      if (gx_nfa_r2_v && gx_nfa_r2_step == k[STEP_W-1:0]) gx_nfa_infl[k] = gx_nfa_infl[k] + 1'b1;
+      gx_nfa_infl = gx_nfa_of_count_q[k];
+      if (gx_nfa_r1_v && gx_nfa_r1_step == k[STEP_W-1:0]) gx_nfa_infl = gx_nfa_infl + 1'b1;
+      if (gx_nfa_r2_v && gx_nfa_r2_step == k[STEP_W-1:0]) gx_nfa_infl = gx_nfa_infl + 1'b1;
       for (i = 0; i < CHAINS; i = i + 1)
       if (gx_nfa_cs_v_q[i] && gx_nfa_cs_step_q[i] == k[STEP_W-1:0])
-        gx_nfa_infl[k] = gx_nfa_infl[k] + 1'b1;
-      gx_nfa_credit[k] = gx_nfa_infl[k] < OF_DEPTH;
+        gx_nfa_infl = gx_nfa_infl + 1'b1;
+      gx_nfa_credit[k] = gx_nfa_infl < OF_DEPTH;
     end
     for (i = 0; i < CHAINS; i = i + 1) if (gx_nfa_cs_v_q[i]) gx_nfa_cs_busy = gx_nfa_cs_busy + 1'b1;
     if (gx_nfa_r1_v) gx_nfa_cs_busy = gx_nfa_cs_busy + 1'b1;
@@ -324,29 +342,46 @@ module gx_nfa_lane (
   wire [PQ_W-1:0] gx_nfa_pq_head = gx_nfa_pq_q[gx_nfa_pq_rd_q];
   wire [STEP_W-1:0] gx_nfa_pq_step = gx_nfa_pq_head[0+:STEP_W];
   wire [GX_STATE_W-1:0] gx_nfa_pq_state = gx_nfa_pq_head[STEP_W+:GX_STATE_W];
-  wire [GX_TBKT_W-1:0] gx_nfa_pq_bkt = gx_nfa_pq_head[STEP_W+GX_STATE_W+:GX_TBKT_W];
+  wire [GX_TBKT_W-1:0] gx_nfa_pq_bkt_n = gx_nfa_pq_head[STEP_W+GX_STATE_W+:GX_TBKT_W];
+  wire [GX_TBKT_W-1:0] gx_nfa_pq_bkt_w = gx_nfa_pq_head[STEP_W+GX_STATE_W+GX_TBKT_W+:GX_TBKT_W];
+  wire [2:0] gx_nfa_pq_flags = gx_nfa_pq_head[STEP_W+GX_STATE_W+2*GX_TBKT_W+:3];
+  wire gx_nfa_pq_home = gx_nfa_pq_head[STEP_W+GX_STATE_W+2*GX_TBKT_W+3];
+
+  // A queued entry holds up to three probes: the wildcard key in the lane's own bank, and
+  // for a spread state of a lane with two banks the named and wildcard keys in the other
+  reg [2:0] gx_nfa_pq_issued_q;
+  wire [2:0] gx_nfa_pq_left = gx_nfa_pq_flags & ~gx_nfa_pq_issued_q;
+  wire [2:0] gx_nfa_pq_pick = gx_nfa_pq_left[0] ? 3'b001 : gx_nfa_pq_left[1] ? 3'b010 : 3'b100;
+  wire gx_nfa_pq_final = (gx_nfa_pq_left & ~gx_nfa_pq_pick) == 3'b000;
   wire gx_nfa_head_go = !gx_nfa_cs_pick_v && !gx_nfa_in_fire && gx_nfa_pq_nonempty &&
       gx_nfa_credit[gx_nfa_pq_step] && gx_nfa_chain_room;
-  wire gx_nfa_pq_pop = gx_nfa_head_go;
+  wire gx_nfa_pq_pop = gx_nfa_head_go && gx_nfa_pq_final;
+  wire gx_nfa_pq_wild = !gx_nfa_pq_pick[1];
+  wire gx_nfa_pq_other = !gx_nfa_pq_pick[0];
+  wire [GX_TBKT_W-1:0] gx_nfa_pq_bkt = gx_nfa_pq_wild ? gx_nfa_pq_bkt_w : gx_nfa_pq_bkt_n;
 
   // Issue slot: a continuation, a state with its header, or a queued wildcard probe
   wire gx_nfa_p_v = gx_nfa_cs_pick_v || gx_nfa_in_fire || gx_nfa_head_go;
   wire [STEP_W-1:0] gx_nfa_p_step = gx_nfa_cs_pick_v ? gx_nfa_cs_step_q[gx_nfa_cs_pick] :
       gx_nfa_in_fire ? gx_nfa_in_step : gx_nfa_pq_step;
-  wire gx_nfa_p_wild = gx_nfa_cs_pick_v ? gx_nfa_cs_wild_q[gx_nfa_cs_pick] : !gx_nfa_in_fire;
+  wire gx_nfa_p_wild = gx_nfa_cs_pick_v ? gx_nfa_cs_wild_q[gx_nfa_cs_pick] :
+      (!gx_nfa_in_fire && gx_nfa_pq_wild);
   wire [GX_STATE_W-1:0] gx_nfa_p_state = gx_nfa_cs_pick_v ? gx_nfa_cs_state_q[gx_nfa_cs_pick] :
       gx_nfa_in_fire ? gx_nfa_in_state : gx_nfa_pq_state;
   wire [GX_TBKT_W-1:0] gx_nfa_p_bkt = gx_nfa_cs_pick_v ? gx_nfa_cs_bkt_q[gx_nfa_cs_pick] :
       gx_nfa_in_fire ? gx_nfa_in_bkt : gx_nfa_pq_bkt;
   wire [HOP_W-1:0] gx_nfa_p_hop = gx_nfa_cs_pick_v ? gx_nfa_cs_hop_q[gx_nfa_cs_pick] : {HOP_W{1'b0}};
-  wire gx_nfa_p_hdr = gx_nfa_in_fire;
+  wire gx_nfa_p_hdr = gx_nfa_in_fire && gx_nfa_in_home;
+  wire gx_nfa_p_other = gx_nfa_cs_pick_v ? gx_nfa_cs_other_q[gx_nfa_cs_pick] :
+      (!gx_nfa_in_fire && gx_nfa_pq_other);
 
   // Banks of this lane
   wire [GX_HDR_W-1:0] gx_nfa_hdr_rdata[0:BANKS-1];
   wire [GX_TBUCKET_W-1:0] gx_nfa_bkt_rdata[0:BANKS-1];
   wire [GX_HDR_W-1:0] gx_nfa_hdr;
   wire [GX_TBUCKET_W-1:0] gx_nfa_bucket;
-  wire gx_nfa_p_bank = (BANKS == 2) ? gx_nfa_p_state[LANE_W] : 1'b0;
+  wire gx_nfa_p_bank = (BANKS == 2) ? (gx_nfa_p_state[LANE_W] ^ gx_nfa_p_other) : 1'b0;
+  wire gx_nfa_in_bank = (BANKS == 2) ? gx_nfa_in_state[LANE_W] : 1'b0;
 
   generate
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
@@ -357,7 +392,7 @@ module gx_nfa_lane (
           .AW   (HA_W)
       ) u_hdr (
           .clk(clk),
-          .req((gx_nfa_lt_here && !gx_nfa_lt_trans) || (gx_nfa_in_fire && gx_nfa_p_bank == gb[0])),
+          .req((gx_nfa_lt_here && !gx_nfa_lt_trans) || (gx_nfa_p_hdr && gx_nfa_in_bank == gb[0])),
           .we(gx_nfa_lt_req && gx_nfa_lt_we),
           .addr(gx_nfa_lt_req ? gx_nfa_lt_row[HA_W-1:0] : gx_nfa_in_state[GX_STATE_W-1:GX_NBANK_W]),
           .wdata(gx_nfa_lt_wdata[GX_HDR_W-1:0]),
@@ -435,6 +470,8 @@ module gx_nfa_lane (
 
   // Probe pipeline registers
   reg gx_nfa_r1_wild, gx_nfa_r2_wild;
+  reg gx_nfa_r1_other, gx_nfa_r2_other;
+  reg gx_nfa_r1_spread, gx_nfa_r2_spread;
   reg gx_nfa_r1_dead, gx_nfa_r2_dead;
   reg gx_nfa_r1_pend;
   reg [TAG_W-1:0] gx_nfa_r1_tag;
@@ -469,6 +506,12 @@ module gx_nfa_lane (
       gx_nfa_r2_step <= {STEP_W{1'b0}};
       gx_nfa_r1_wild <= 1'b0;
       gx_nfa_r2_wild <= 1'b0;
+      gx_nfa_r1_other <= 1'b0;
+      gx_nfa_r2_other <= 1'b0;
+      gx_nfa_r1_first <= 1'b0;
+      gx_nfa_r2_first <= 1'b0;
+      gx_nfa_r1_spread <= 1'b0;
+      gx_nfa_r2_spread <= 1'b0;
       gx_nfa_r1_state <= {GX_STATE_W{1'b0}};
       gx_nfa_r2_state <= {GX_STATE_W{1'b0}};
       gx_nfa_r1_bkt <= {GX_TBKT_W{1'b0}};
@@ -481,15 +524,21 @@ module gx_nfa_lane (
       gx_nfa_r2_v <= gx_nfa_r1_v;
       gx_nfa_r1_hdr <= gx_nfa_p_hdr;
       gx_nfa_r2_hdr <= gx_nfa_r1_hdr;
-      gx_nfa_r1_dead <= gx_nfa_p_hdr && (gx_nfa_in_dead || gx_nfa_in_cancel);
+      gx_nfa_r1_dead <= gx_nfa_in_fire && (gx_nfa_in_dead || gx_nfa_in_cancel);
       gx_nfa_r2_dead <= gx_nfa_r1_dead || gx_nfa_r1_cancel;
-      gx_nfa_r1_pend <= gx_nfa_p_hdr && gx_nfa_in_pend && !gx_nfa_in_clear;
+      gx_nfa_r1_pend <= gx_nfa_in_fire && gx_nfa_in_pend && !gx_nfa_in_clear;
       gx_nfa_r1_tag <= gx_nfa_in_tag;
       gx_nfa_r1_pos <= gx_nfa_in_pos;
       gx_nfa_r1_step <= gx_nfa_p_step;
       gx_nfa_r2_step <= gx_nfa_r1_step;
       gx_nfa_r1_wild <= gx_nfa_p_wild;
       gx_nfa_r2_wild <= gx_nfa_r1_wild;
+      gx_nfa_r1_other <= gx_nfa_p_other;
+      gx_nfa_r2_other <= gx_nfa_r1_other;
+      gx_nfa_r1_first <= gx_nfa_in_fire && !gx_nfa_in_home;
+      gx_nfa_r2_first <= gx_nfa_r1_first;
+      gx_nfa_r1_spread <= gx_nfa_in_spread;
+      gx_nfa_r2_spread <= gx_nfa_r1_spread;
       gx_nfa_r1_state <= gx_nfa_p_state;
       gx_nfa_r2_state <= gx_nfa_r1_state;
       gx_nfa_r1_bkt <= gx_nfa_p_bkt;
@@ -504,7 +553,8 @@ module gx_nfa_lane (
   generate
     if (BANKS == 2) begin : g_sel2
       assign gx_nfa_hdr = gx_nfa_r2_state[LANE_W] ? gx_nfa_hdr_rdata[1] : gx_nfa_hdr_rdata[0];
-      assign gx_nfa_bucket = gx_nfa_r2_state[LANE_W] ? gx_nfa_bkt_rdata[1] : gx_nfa_bkt_rdata[0];
+      assign gx_nfa_bucket = (gx_nfa_r2_state[LANE_W] ^ gx_nfa_r2_other) ? gx_nfa_bkt_rdata[1] :
+          gx_nfa_bkt_rdata[0];
     end else begin : g_sel1
       assign gx_nfa_hdr = gx_nfa_hdr_rdata[0];
       assign gx_nfa_bucket = gx_nfa_bkt_rdata[0];
@@ -525,17 +575,43 @@ module gx_nfa_lane (
     1'b1,
     gx_nfa_hdr[GX_HDR_SELF]
   } : {4 * GX_TGT_W{1'b0}};
-  wire gx_nfa_pq_push = gx_nfa_r2_hdr_live && gx_nfa_hdr[GX_HDR_PWILD] && gx_nfa_r2_pany;
-  wire gx_nfa_r2_probe = gx_nfa_r2_live && (!gx_nfa_r2_hdr || gx_nfa_r2_named);
+  wire gx_nfa_r2_first_live = gx_nfa_r2_live && gx_nfa_r2_first;
+  wire gx_nfa_r2_known = gx_nfa_r2_sym < GX_SYM_UNKNOWN;
+  wire gx_nfa_r2_two = BANKS == 2 && gx_nfa_r2_spread;
+
+  // Queue the further probes of a state: its wildcard key, and the keys of a spread state in
+  // the other bank of a lane that has two. A lane that probes a spread state it does not own
+  // has no header, so it probes both keys wherever the element allows them.
+  reg [2:0] gx_nfa_pq_in_flags;
+  always @* begin
+    gx_nfa_pq_in_flags = 3'b000;
+    if (gx_nfa_r2_hdr_live) begin
+      gx_nfa_pq_in_flags[0] = gx_nfa_hdr[GX_HDR_PWILD] && gx_nfa_r2_pany;
+      gx_nfa_pq_in_flags[1] = gx_nfa_r2_two && gx_nfa_r2_named;
+      gx_nfa_pq_in_flags[2] = gx_nfa_r2_two && gx_nfa_hdr[GX_HDR_PWILD] && gx_nfa_r2_pany;
+    end else if (gx_nfa_r2_first_live) begin
+      gx_nfa_pq_in_flags[0] = gx_nfa_r2_pany;
+    end
+  end
+  wire gx_nfa_pq_push = gx_nfa_pq_in_flags != 3'b000;
+  wire gx_nfa_r2_probe = gx_nfa_r2_live &&
+      (gx_nfa_r2_hdr ? gx_nfa_r2_named : (!gx_nfa_r2_first || gx_nfa_r2_known));
 
   always @(posedge clk) begin
     if (gx_nfa_pq_push)
-      gx_nfa_pq_q[gx_nfa_pq_wr_q] <= {gx_nfa_r2_bkt_w, gx_nfa_r2_state, gx_nfa_r2_step};
+      gx_nfa_pq_q[gx_nfa_pq_wr_q] <= {
+        gx_nfa_r2_hdr,
+        gx_nfa_pq_in_flags,
+        gx_nfa_r2_bkt_w,
+        gx_nfa_r2_bkt,
+        gx_nfa_r2_state,
+        gx_nfa_r2_step
+      };
   end
 
   // Probes of (state, symbol) keys, which the bound checker counts
   /* verilator lint_off UNUSEDSIGNAL */
-  wire gx_nfa_probe = gx_nfa_head_go;
+  wire gx_nfa_probe = gx_nfa_head_go && gx_nfa_pq_pick[0] && gx_nfa_pq_home;
   wire [STEP_W-1:0] gx_nfa_probe_step = gx_nfa_pq_step;
   wire gx_nfa_probe_hdr = gx_nfa_r2_hdr_live && gx_nfa_r2_named;
   wire [STEP_W-1:0] gx_nfa_probe_hdr_step = gx_nfa_r2_step;
@@ -609,6 +685,7 @@ module gx_nfa_lane (
     if (!rst_n) begin
       gx_nfa_cs_v_q <= {CHAINS{1'b0}};
       gx_nfa_cs_wild_q <= {CHAINS{1'b0}};
+      gx_nfa_cs_other_q <= {CHAINS{1'b0}};
       for (i = 0; i < CHAINS; i = i + 1) begin
         gx_nfa_cs_step_q[i]  <= {STEP_W{1'b0}};
         gx_nfa_cs_state_q[i] <= {GX_STATE_W{1'b0}};
@@ -618,12 +695,16 @@ module gx_nfa_lane (
       gx_nfa_pq_count_q <= 4'd0;
       gx_nfa_pq_rd_q <= 3'd0;
       gx_nfa_pq_wr_q <= 3'd0;
+      gx_nfa_pq_issued_q <= 3'b000;
     end else begin
+      if (gx_nfa_pq_pop) gx_nfa_pq_issued_q <= 3'b000;
+      else if (gx_nfa_head_go) gx_nfa_pq_issued_q <= gx_nfa_pq_issued_q | gx_nfa_pq_pick;
       if (gx_nfa_cs_pick_v) gx_nfa_cs_v_q[gx_nfa_cs_pick] <= 1'b0;
       if (gx_nfa_spawn) begin
         gx_nfa_cs_v_q[gx_nfa_cs_free] <= 1'b1;
         gx_nfa_cs_step_q[gx_nfa_cs_free] <= gx_nfa_r2_step;
         gx_nfa_cs_wild_q[gx_nfa_cs_free] <= gx_nfa_r2_wild;
+        gx_nfa_cs_other_q[gx_nfa_cs_free] <= gx_nfa_r2_other;
         gx_nfa_cs_state_q[gx_nfa_cs_free] <= gx_nfa_r2_state;
         gx_nfa_cs_bkt_q[gx_nfa_cs_free] <= gx_nfa_r2_bkt + 1'b1;
         gx_nfa_cs_hop_q[gx_nfa_cs_free] <= gx_nfa_r2_hop + 1'b1;
@@ -665,6 +746,7 @@ module gx_nfa_lane (
         gx_nfa_pend_q[k] <= gx_nfa_pend_q[k]
             + {{(PEND_W - IQ_IW - 1) {1'b0}}, gx_nfa_iq_add[k]}
             + (gx_nfa_pq_push && gx_nfa_r2_step == k[STEP_W-1:0])
+            + (gx_nfa_head_go && !gx_nfa_pq_final && gx_nfa_pq_step == k[STEP_W-1:0])
             + (gx_nfa_spawn && gx_nfa_r2_step == k[STEP_W-1:0])
             - (gx_nfa_r2_v && gx_nfa_r2_step == k[STEP_W-1:0]);
         gx_nfa_of_count_q[k] <= gx_nfa_of_count_q[k]

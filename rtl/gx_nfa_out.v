@@ -128,13 +128,19 @@ module gx_nfa_out (
   end
 
   // Count and place the staged entries
+  // Place with a running index rather than by reading the array back, which the proof's
+  // SMT writer takes for a combinational loop
   reg [ NP_W-1:0] gx_nfa_npush;
   reg [AQ_IW-1:0] gx_nfa_aq_idx[0:SPW-1];
+  reg [AQ_IW-1:0] gx_nfa_aq_next;
   always @* begin
     gx_nfa_npush = {{(NP_W - 1) {1'b0}}, gx_nfa_ev_push_s1};
     for (i = 0; i < SPW; i = i + 1) gx_nfa_npush = gx_nfa_npush + gx_nfa_acc_new[i];
-    gx_nfa_aq_idx[0] = gx_nfa_aq_wr_q;
-    for (i = 1; i < SPW; i = i + 1) gx_nfa_aq_idx[i] = gx_nfa_aq_idx[i-1] + gx_nfa_acc_new[i-1];
+    gx_nfa_aq_next = gx_nfa_aq_wr_q;
+    for (i = 0; i < SPW; i = i + 1) begin
+      gx_nfa_aq_idx[i] = gx_nfa_aq_next;
+      gx_nfa_aq_next   = gx_nfa_aq_next + gx_nfa_acc_new[i];
+    end
   end
   assign gx_nfa_aq_count = gx_nfa_aq_fill_q + {{(AQ_IW + 1 - NP_W) {1'b0}}, gx_nfa_npush};
 

@@ -23,6 +23,8 @@ module gx_stk #(
     gx_stk_cm_valid,
     gx_stk_cm_ovf,
     gx_stk_cm_count,
+    gx_stk_dv_valid,
+    gx_stk_dv_dup,
     gx_nfa_rd_req,
     gx_nfa_rd_depth,
     gx_nfa_rd_live,
@@ -96,6 +98,8 @@ module gx_stk #(
   output reg gx_stk_cm_valid;
   output reg gx_stk_cm_ovf;
   output reg [USED_W-1:0] gx_stk_cm_count;
+  output reg gx_stk_dv_valid;
+  output reg [SPW-1:0] gx_stk_dv_dup;
   input wire gx_nfa_rd_req;
   input wire [DEPTH_W-1:0] gx_nfa_rd_depth;
   input wire gx_nfa_rd_live;
@@ -319,6 +323,22 @@ module gx_stk #(
   end
 
   assign gx_stk_keep_mask_s2 = gx_stk_mask_s2 & ~gx_stk_dup_s2;
+
+  // Send the dedup verdict of every operation with appends, in order, DV_LATENCY cycles after
+  // the operation was accepted
+  /* verilator lint_off UNUSEDPARAM */
+  localparam DV_LATENCY = 3;
+  /* verilator lint_on UNUSEDPARAM */
+  wire gx_stk_dv_now = gx_stk_v_s2 && gx_stk_mask_s2 != {SPW{1'b0}};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_stk_dv_valid <= 1'b0;
+      gx_stk_dv_dup   <= {SPW{1'b0}};
+    end else begin
+      gx_stk_dv_valid <= gx_stk_dv_now;
+      gx_stk_dv_dup   <= gx_stk_dv_now ? gx_stk_dup_s2 : {SPW{1'b0}};
+    end
+  end
 
   // Sweep pointers and laps
   always @(posedge clk or negedge rst_n) begin

@@ -149,6 +149,8 @@ module gx_xpf (
   wire gx_stk_cm_valid;
   wire gx_stk_cm_ovf;
   wire [GX_XPF_USED_W-1:0] gx_stk_cm_count;
+  wire gx_stk_dv_valid;
+  wire [GX_SPW-1:0] gx_stk_dv_dup;
   wire gx_nfa_rd_req;
   wire [GX_DEPTH_W-1:0] gx_nfa_rd_depth;
   wire gx_nfa_rd_live;
@@ -183,6 +185,7 @@ module gx_xpf (
   wire [GX_OFF_W-1:0] gx_csr_doc_limit;
   wire [GX_STATE_W-1:0] gx_csr_start_state;
   wire [GX_STATE_W:0] gx_csr_accept_count;
+  wire [GX_STATE_W:0] gx_csr_spread_first;
   wire gx_csr_tbl_req;
   wire gx_csr_tbl_we;
   wire [3:0] gx_csr_tbl_sel;
@@ -346,6 +349,7 @@ module gx_xpf (
       .gx_nfa_ae_code(gx_nfa_ae_code),
       .gx_csr_start_state(gx_csr_start_state),
       .gx_csr_accept_count(gx_csr_accept_count),
+      .gx_csr_spread_first(gx_csr_spread_first),
       .gx_csr_tbl_req(gx_csr_tbl_req),
       .gx_csr_tbl_we(gx_csr_tbl_we),
       .gx_csr_tbl_sel(gx_csr_tbl_sel),
@@ -368,6 +372,8 @@ module gx_xpf (
       .gx_stk_cm_valid(gx_stk_cm_valid),
       .gx_stk_cm_ovf(gx_stk_cm_ovf),
       .gx_stk_cm_count(gx_stk_cm_count),
+      .gx_stk_dv_valid(gx_stk_dv_valid),
+      .gx_stk_dv_dup  (gx_stk_dv_dup),
       .gx_nfa_rd_req(gx_nfa_rd_req),
       .gx_nfa_rd_depth(gx_nfa_rd_depth),
       .gx_nfa_rd_live(gx_nfa_rd_live),
@@ -394,6 +400,8 @@ module gx_xpf (
       .gx_stk_cm_valid(gx_stk_cm_valid),
       .gx_stk_cm_ovf(gx_stk_cm_ovf),
       .gx_stk_cm_count(gx_stk_cm_count),
+      .gx_stk_dv_valid(gx_stk_dv_valid),
+      .gx_stk_dv_dup  (gx_stk_dv_dup),
       .gx_nfa_rd_req(gx_nfa_rd_req),
       .gx_nfa_rd_depth(gx_nfa_rd_depth),
       .gx_nfa_rd_live(gx_nfa_rd_live),
@@ -461,6 +469,7 @@ module gx_xpf (
       .gx_csr_doc_limit(gx_csr_doc_limit),
       .gx_csr_start_state(gx_csr_start_state),
       .gx_csr_accept_count(gx_csr_accept_count),
+      .gx_csr_spread_first(gx_csr_spread_first),
       .gx_csr_tbl_req(gx_csr_tbl_req),
       .gx_csr_tbl_we(gx_csr_tbl_we),
       .gx_csr_tbl_sel(gx_csr_tbl_sel),

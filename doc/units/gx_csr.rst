@@ -48,8 +48,9 @@ Registers
 ---------
 
 ``CTRL``, ``TBL_SEL``, ``TBL_ADDR``, ``TBL_DATA0`` to ``TBL_DATA15`` and the
-counters can be written at any time. ``START_STATE``, ``ACCEPT_COUNT`` and
-``DOC_LIMIT`` are written only while ``DRAINED`` is set, and ``DOC_LIMIT`` only
+counters can be written at any time. ``START_STATE``, ``ACCEPT_COUNT``,
+``DOC_LIMIT`` and ``SPREAD_FIRST`` are written only while ``DRAINED`` is set,
+and ``DOC_LIMIT`` only
 with a value from 1 to 16,777,216. Any other write to them is answered with
 SLVERR, changes nothing and counts in ``CNT_REJECTED``. The capability
 registers come from the build's include file.
@@ -72,6 +73,9 @@ registers come from the build's include file.
    * - ``DOC_LIMIT``
      - 16,777,216
      - 24:0
+   * - ``SPREAD_FIRST``
+     - ``GX_STATES``, so that no state is spread
+     - ``GX_STATE_W`` : 0
    * - ``TBL_SEL``
      - 0
      - 3:0
@@ -88,7 +92,8 @@ registers come from the build's include file.
 Note that the image registers are reset with the rest of the control state,
 so that no unknown value reaches the datapath. The interface specification
 only promises that they hold unknown values after power-up, but you must
-write ``START_STATE`` and ``ACCEPT_COUNT`` again after every reset, not only
+write ``START_STATE``, ``ACCEPT_COUNT`` and ``SPREAD_FIRST`` again after every
+reset, not only
 after power-up, and load the tables after power-up.
 
 Table access

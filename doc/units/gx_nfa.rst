@@ -12,14 +12,14 @@ split into four modules:
    * - Module
      - Contents
    * - ``gx_nfa``
-     - Event front, predicate banks, issue stage, parent cache, table bus and
-       idle flag
+     - Event front, predicate banks, stream queue, issue stage with the
+       bucket hash, parent cache, table bus and idle flag
    * - ``gx_nfa_lane``
      - Issue queue, header and transition banks and probe pipeline of one lane,
        with its output FIFOs and offer registers
    * - ``gx_nfa_col``
-     - Command queue, collector, operation register, outcome queue and the
-       document-end rule
+     - Command queue, collector, operation register, bound on the stack's
+       used count, outcome queue and the document-end rule
    * - ``gx_nfa_out``
      - Accept queue, repeat filter and output register
 
@@ -35,40 +35,65 @@ A step passes five parts of the unit in order.
 
 #. The front collects the ``PRED`` items of a start tag in the predicate bank
    of the next step (32 IDs and the element symbol) and launches the step at
-   its ``START``. It pushes a step command to the back and asks ``gx_stk`` for
-   the parent segment, takes it from the parent cache, or issues the start
-   state itself when the parent is depth zero.
+   its ``START``. It pushes a step command to the back and takes the parent
+   set from one of four sources: the start state itself at depth zero, the
+   parent cache, the stream queue for a first child, or a read of
+   ``gx_stk``.
 #. The issue stage takes one parent word of ``GX_SPW`` states a cycle and
    writes every state of the word into the issue queue of its lane in the same
-   cycle. A word is taken when every lane has room for its share of it.
-#. Each lane reads the state's header, builds the direct targets and probe
-   keys, hashes the keys and walks the transition buckets of its own bank.
+   cycle, with the bucket of (state, element symbol). The bucket is hashed as
+   the word enters the issue stage's register, so the issue stage itself adds
+   no logic to it. A spread state goes to every lane. A word is taken when
+   every lane has room for its share of it.
+#. Each lane reads the state's header and the bucket in the same cycle from
+   its two banks, decodes the header into the direct targets, compares the
+   bucket's entries, and queues a wildcard probe and chain continuations for
+   later cycles.
 #. The collector takes the targets of the oldest open step from the lanes'
    offer registers, up to ``GX_SPW`` a cycle, and sends them to ``gx_stk`` as
    append operations. The first carries ``begin`` and the last ``commit``.
    Targets below ``ACCEPT_COUNT`` also go to the accept queue.
-#. The outcome queue resolves each closed step in order when ``gx_stk``
-   answers its commit, returns the step's credit and raises a failure.
+#. The outcome queue resolves each closed step in order, at its close when
+   the step cannot pass ACTIVE and otherwise when ``gx_stk`` answers its
+   commit, returns the step's credit and raises a failure.
 
 Steps issue, close and resolve in order. Two steps can be open at once, one
 per predicate bank and step tag, so a step's lane work overlaps the
 collection of the step before it. A step launches when the issue stage has
-finished the previous one and at most one other step is open. A step that
-launched further ahead would only wait for the collector and carry that wait
-in its own time.
+finished the previous one and at most one other step is open.
 
 First children
 ~~~~~~~~~~~~~~
 
-A first child (a start tag whose parent is the newest segment) launches in the
-cycle after its parent's commit operation has left the collector, so its step
-holds only its own work. While it waits at the head of the event queue, the
-front already sends the read request for the parent segment, marked live.
-``gx_stk`` serves the segment from its forwarding buffer as it is appended,
-and the words wait at its output until the child launches, so the child
-issues its first state one cycle after launch. A child whose read request
-has gone out launches even if its document fails meanwhile, so that the read
-is always drained.
+A first child (a start tag whose parent is the newest segment) launches as
+soon as its tag event is at the head of the event queue and its parent has
+launched, and takes its parent's targets from the stream queue as they leave
+for ``gx_stk``. The stream queue (16 words) captures every accepted operation
+of the newest segment from its ``begin`` to its ``commit``, each word with
+its mask, dedup marks and the tag of its verdict. The ``commit`` word ends
+the child's parent set. A ``begin`` empties the queue unless the issue stage
+still streams the segment that the queue holds, so the queue holds at most
+the end of one segment and the start of the next.
+
+Unmarked targets issue at once. A marked target issues at once too, and the
+dedup verdict of its operation (``gx_stk_dv_valid``, three cycles after the
+operation was accepted) cancels a duplicate wherever it is: in the stream
+queue, in the issue stage, in a lane's issue queue or in the lane's first
+read stage. A cancelled state passes the lane's pipeline without offering a
+target. A streamed word reaches the issue stage no earlier than the cycle
+after the operation was accepted, so every state has its verdict before it
+reaches the lane's compare stage.
+
+A first child streams when the capture of its parent is whole, or when the
+parent's ``begin`` has not yet left, and no earlier child of the same parent
+took the stream (an empty first child takes it too). Otherwise it reads the
+parent as before: while the parent's commit is on its way, the front sends a
+live read request ahead of the launch, and the child launches when the commit
+has left. When the stream queue fills while a child streams, the capture
+stops. The child issues the words it has, waits until the parent's commit
+has been answered, and then reads the committed segment from ``gx_stk``,
+dropping as many states from its start as the streamed words kept after
+dedup.
 
 A document's root step waits until the back has sent the previous document's
 end, so that it does not carry that document's last pops.
@@ -92,45 +117,54 @@ Lane pipeline
      - Work
    * - Q
      - issue queue (8 states)
-     - Take every state of the word that belongs to the lane. A state that
-       finds the queue empty goes straight to H0
-   * - H0
-     - RAM address
-     - Read the state's header
-   * - H1
-     - ``gx_nfa_h1_*``
-     - Wait for the header, and hash (state, element symbol) and (state,
-       wildcard) with a CRC-32C XOR network
-   * - H2
-     - ``gx_nfa_h2_*``
-     - Decode the header into the self target (marked), the descendant and
-       both wildcard children, and the two probe flags. Queue the item unless
-       it issues from here
+     - Take every state of the word that belongs to the lane, with its
+       bucket and, for a streamed word, its verdict tag. A state that finds
+       the queue empty goes straight to P
    * - P
-     - probe queue (8), chain slots (4)
-     - Issue one probe a cycle: a chain continuation first, else the queue
-       head, else the item in H2
+     - RAM addresses
+     - Issue one read a cycle: a chain continuation first, else the next
+       state (its header and its bucket together), else the head of the
+       probe queue
    * - R1
      - ``gx_nfa_r1_*``
-     - Wait for the bucket
+     - Wait for the reads, and hash (state, wildcard)
    * - R2
      - ``gx_nfa_r2_*``
-     - Compare the four entries in parallel (valid, state, symbol, and the
-       predicate key against NONE and all 32 satisfied IDs), flag the targets
-       below ``ACCEPT_COUNT``, push the group of twelve target slots to the
-       output FIFO of its step, and spawn a continuation on the overflow bit
+     - Decode the header into the self target (marked), the descendant and
+       both wildcard children, and discard the bucket when the header has no
+       named children or the symbol is unknown. Compare the four entries in
+       parallel (valid, state, symbol, and the predicate key against NONE and
+       all 32 satisfied IDs), flag the targets below ``ACCEPT_COUNT``, push
+       the group of twelve target slots to the output FIFO of its step, queue
+       the wildcard probe, and spawn a continuation on the overflow bit
    * - O
      - ``g_offer[*].gx_nfa_rf_*_q``
      - Hold the next two targets of each step tag for the collector, and
        refill them from the head of the step's output FIFO
 
 A chain continuation reads the next bucket of the same bank, modulo
-``GX_TBKT``, and the other probes of the lane keep flowing between its reads.
-When the 64th bucket of a walk still has its overflow bit set, the lane flags
-a table fault for the step. Each lane keeps one output FIFO of eight groups per
-step tag, and stage P issues for a step only while that FIFO and the groups
-in flight for it fit. A work counter per step tag tells the collector when the
-lane holds no more work of the step.
+``GX_TBKT``, in the cycle after its bucket showed the overflow bit, and the
+other reads of the lane keep flowing between its reads. When the 64th bucket
+of a walk still has its overflow bit set, the lane flags a table fault for
+the step. Each lane keeps one output FIFO of eight groups per step tag, and
+stage P issues for a step only while that FIFO and the groups in flight for
+it fit. A work counter per step tag tells the collector when the lane holds
+no more work of the step. A target can leave the collector four cycles after
+its parent state entered stage P.
+
+Spread states
+~~~~~~~~~~~~~
+
+A state at or above ``SPREAD_FIRST`` is a spread state. The issue stage
+compares each state of the next word with the register and sends a spread
+state to every lane. Its home lane does the header work as usual and probes
+its own bank. Every other lane probes bucket ``h`` of (state, element symbol)
+and its chain in its own bank, and the wildcard key when the element
+satisfies a predicate, because it has no header. A probe of a state that has
+no entry in a bank finds nothing there. In the small build the one lane owns
+both banks, so it queues the named and wildcard probes of the other bank
+after the header, as two more probes of the probe queue. The bound checker
+counts only the home lane's probes.
 
 Collector
 ~~~~~~~~~
@@ -164,6 +198,23 @@ holds an operation.
 
 The collector only runs while the accept queue, counted one cycle ahead, has
 room for two cycles of pushes.
+
+Resolve at the close
+~~~~~~~~~~~~~~~~~~~~
+
+The collector keeps a bound on the stack's used count: one for the start
+state plus the targets that each open segment took before dedup, kept per
+depth in flops (``GX_DEPTH + 1`` counts) and followed through every
+``begin``, ``commit``, pop and reset that it sends. A step whose taken
+targets, added to the bound, cannot pass ACTIVE resolves in the cycle after
+its close, so a document end does not wait for the stack's commit response
+after its last step. Its commit response is dropped when it arrives. Every
+other step still resolves on its commit response, so ACTIVE overflow is
+reported exactly as before, at the ``>`` offset of the start tag whose set
+did not fit. The bound saturates instead of wrapping, and a saturated bound
+resolves no step early until the document's reset. The parameter
+``EARLY_RESOLVE`` (1 by default) turns the rule off for the proof, which
+models a stack that may overflow at any commit.
 
 Accept events and document ends
 -------------------------------
@@ -293,6 +344,12 @@ Interface to gx_stk
      - 1, 1, ``GX_ACT_W + 1``
      - Commit response: the set passed the active-state capacity, and the
        number of states appended
+   * - ``gx_stk_dv_valid``, ``gx_stk_dv_dup``
+     - in
+     - 1, ``GX_SPW``
+     - Dedup verdict, one per accepted operation with appends, in order,
+       three cycles after the operation was accepted. Bit ``k`` is set when
+       slot ``k`` was marked and is a duplicate
    * - ``gx_nfa_rd_req``, ``gx_nfa_rd_depth``
      - out
      - 1, ``GX_DEPTH_W``
@@ -312,7 +369,9 @@ Interface to gx_stk
      - Valid slots, states, and the segment's last word (possibly empty)
 
 A read request is a one-cycle pulse and comes only while no earlier read is
-in progress. A live request for a first child comes while its parent's last
+in progress. A child that fell back from its stream reads the committed
+parent segment without ``rd_live`` once the parent's commit response has
+arrived. A live request for a first child comes while its parent's last
 operations, up to and including the commit, may still be on their way, and
 ``gx_nfa_pw_ready`` may stay low until the child launches. ``gx_stk`` serves
 such a read from its forwarding buffer and holds the words at its output.
@@ -534,11 +593,21 @@ check for steps in flight during a chain walk or a generation hold of
 it runs a tree whose last level has 81 states (64 in the small build) spread
 evenly over the lanes, the same tree with every state of the last level in
 lane 0, a table fault in one lane among overlapping steps, and an ACTIVE
-overflow with sibling steps in flight around it.
+overflow with sibling steps in flight around it. The streaming cases are an
+ACTIVE limit reached exactly and passed by one in a parent whose first
+child streams, a table fault in a parent whose child streams, a document
+end and an upstream exception while a child streams, an empty first child
+followed by its siblings, a spread state with 32 predicated keys over the
+banks, and a parent set of 512 states that overflows the
+stream queue and sends its child back to the stack. The descendant and copy
+cases stream marked duplicates that the verdict cancels in the lanes. The
+test prints how many children streamed, fell back to the stack and had
+duplicates cancelled, and fails when any of the three is zero.
 
 The checker holds the handshake, queue, lane queue, credit and idle
 assertions, and checks that each accepting state is sent once per document,
 that nothing but ``DOC_END`` follows an exception, that an operation carries
 at most one marked state per dedup bank, that the collector takes only
 offered targets and closes a step with no offer of it left, and that a first
-child launches only after its parent's commit has left.
+child that reads its parent from the stack launches only after its parent's
+commit has left.

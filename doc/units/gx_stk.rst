@@ -153,6 +153,18 @@ during it, so the sweep holds a step only when lookups occupy a bank in
 nearly every cycle of a long run of steps. The unit test uses ``GEN_W = 4``
 to wrap the generation inside documents.
 
+Dedup verdict
+~~~~~~~~~~~~~
+
+Every accepted operation that carries appends gets exactly one verdict on
+``gx_stk_dv_valid`` and ``gx_stk_dv_dup``, in operation order,
+``DV_LATENCY`` (three) cycles after the cycle in which it was accepted. Bit
+``k`` of ``gx_stk_dv_dup`` is set when slot ``k`` was marked and found to be
+a duplicate in S2. Both outputs are registers, and ``gx_stk_dv_dup`` is zero
+while ``gx_stk_dv_valid`` is low. An operation without appends gets no
+verdict. ``gx_nfa`` uses the verdict to cancel a streamed duplicate in a
+first child's lanes.
+
 After reset every bank writes its entries invalid, one a cycle, and
 ``gx_stk_ready`` rises after ``GX_STATES / GX_DBANKS`` cycles: 2,048 in the
 large build and 1,024 in the small one.

@@ -41,6 +41,7 @@ module gx_nfa_chk #(
     input wire gx_nfa_rd_req,
     input wire gx_nfa_fr_newest_q,
     input wire gx_nfa_launch,
+    input wire gx_nfa_launch_stream,
     input wire [STEP_W-1:0] gx_nfa_launch_step,
     input wire gx_nfa_is_active_q,
     input wire gx_nfa_is_stk_q,
@@ -48,6 +49,11 @@ module gx_nfa_chk #(
     input wire gx_nfa_is_finish,
     input wire [SPW-1:0] gx_nfa_is_mask_q,
     input wire [STEP_W-1:0] gx_nfa_is_step_q,
+    input wire gx_nfa_is_pend_q,
+    input wire [2:0] gx_nfa_is_tag_q,
+    input wire gx_nfa_dv_valid,
+    input wire [2:0] gx_nfa_dv_tag,
+    input wire [SPW-1:0] gx_nfa_dv_dup,
     input wire [NSTEP-1:0] gx_nfa_pb_busy_q,
     input wire [3:0] gx_nfa_commits_owed_q,
     input wire [3:0] gx_nfa_ends_owed_q,
@@ -64,8 +70,8 @@ module gx_nfa_chk #(
     input wire gx_nfa_step_close,
     input wire [STEP_W-1:0] gx_nfa_take_step,
     input wire gx_nfa_resolve,
-    input wire gx_nfa_oc_commit,
-    input wire [USED_W-1:0] gx_nfa_set_size,
+    input wire gx_nfa_commit_sent,
+    input wire [USED_W-1:0] gx_stk_cm_count,
     input wire gx_nfa_idle
 );
 
@@ -189,10 +195,11 @@ module gx_nfa_chk #(
   rd_req_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_rd_req |=> !gx_nfa_rd_req);
 
-  // A first child reads its parent only after the parent's commit has left
+  // A first child reads its parent from the stack only after the parent's commit has left,
+  // and otherwise streams it
   rd_live_after_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    gx_nfa_launch && gx_nfa_fr_newest_q |-> gx_nfa_commits_owed_q == 4'd0);
+    gx_nfa_launch && gx_nfa_fr_newest_q |-> gx_nfa_commits_owed_q == 4'd0 || gx_nfa_launch_stream);
 
   // Steps launch into free predicate banks and issue one at a time
   launch_bank_free :
@@ -304,10 +311,10 @@ module gx_nfa_chk #(
     gx_nfa_ae_valid && gx_nfa_ae_kind == AE_ACCEPT |-> !gx_nfa_idle);
 
   // Step timer. A step starts when its first parent state enters a lane's header read, or
-  // when its issue finishes for an empty parent set, and ends when it resolves: its last
-  // target has been collected and the stack has answered its commit. A state that waits in
-  // a lane queue behind an earlier step has not been issued yet. Steps close and resolve in
-  // launch order.
+  // when its issue finishes for an empty parent set, and for a first child no earlier than
+  // its parent's close. It ends when it resolves, at its close or on the stack's commit
+  // response. A state that waits in a lane queue behind an earlier step has not been issued
+  // yet. Steps close and resolve in launch order.
   longint cycle;
   reg [NSTEP-1:0] started_q;
   longint start_q[0:NSTEP-1];
@@ -321,9 +328,31 @@ module gx_nfa_chk #(
   int unsigned probe_fifo[$];
   int unsigned front_doc;
   longint launch_q[0:NSTEP-1];
+  bit child_q[0:NSTEP-1];
+  longint last_close_q;
   longint launch_fifo[$];
   longint finish_fifo[$];
   longint close_fifo[$];
+  bit commit_fifo[$];
+  int unsigned set_fifo[$];
+
+  // Resolved steps wait here for their set size, which the stack's commit response gives
+  // after a step that resolved at its close
+  typedef struct {
+    int unsigned doc;
+    int unsigned took;
+    int unsigned parents;
+    int unsigned probes;
+    bit commit;
+    longint resolved;
+  } report_t;
+  report_t report_fifo[$];
+  typedef struct {
+    int unsigned step;
+    bit [2:0] tag;
+    bit [SPW-1:0] mask;
+  } pend_t;
+  pend_t pend_fifo[$];
   bit trace_steps;
   initial trace_steps = $test$plusargs("gx_nfa_trace_steps");
 
@@ -334,6 +363,7 @@ module gx_nfa_chk #(
   int unsigned step_states_q;
   int unsigned step_probes_q;
   int unsigned step_set_q;
+  int unsigned step_wait_q;
   int unsigned steps_done_q;
   int unsigned steps_late_q;
   int worst_slack_q;
@@ -355,6 +385,16 @@ module gx_nfa_chk #(
     end
   endgenerate
 
+  // Streamed duplicates that a verdict cancelled in a lane, counted as they leave
+  wire [LANES-1:0] lane_cancel;
+  generate
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_cancel
+      assign lane_cancel[gl] = g_lane[gl].u_lane.gx_nfa_r2_v && g_lane[gl].u_lane.gx_nfa_r2_dead;
+    end
+  endgenerate
+  int lane_cancels;
+  always_comb lane_cancels = $countones(lane_cancel);
+
   int unsigned probe_add[0:NSTEP-1];
   reg [NSTEP-1:0] fire_any;
   always @* begin
@@ -370,6 +410,7 @@ module gx_nfa_chk #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle <= 0;
+      last_close_q <= 0;
       started_q <= '0;
       front_doc <= 0;
       step_done_q <= 1'b0;
@@ -378,6 +419,7 @@ module gx_nfa_chk #(
       step_states_q <= 0;
       step_probes_q <= 0;
       step_set_q <= 0;
+      step_wait_q <= 0;
       steps_done_q <= 0;
       steps_late_q <= 0;
       worst_slack_q <= 1 << 30;
@@ -386,6 +428,10 @@ module gx_nfa_chk #(
         count_q[s] <= 0;
       end
       start_fifo.delete();
+      set_fifo.delete();
+      report_fifo.delete();
+      pend_fifo.delete();
+      commit_fifo.delete();
       count_fifo.delete();
       doc_fifo.delete();
       probe_fifo.delete();
@@ -414,15 +460,54 @@ module gx_nfa_chk #(
         probes_q[id] <= 0;
         doc_q[id] <= front_doc;
         launch_q[id] <= cycle;
+        child_q[id] <= gx_nfa_fr_newest_q;
       end
-      if (gx_nfa_is_take) begin
-        id = gx_nfa_is_step_q;
-        count_q[id] <= count_q[id] + $countones(gx_nfa_is_mask_q);
-        if (gx_nfa_is_finish) finish_q[id] <= cycle;
+      // Count the parent states, without the streamed duplicates that a verdict cancels
+      begin
+        int unsigned add[0:NSTEP-1];
+        for (int s = 0; s < NSTEP; s++) add[s] = 0;
+        if (gx_nfa_dv_valid) begin
+          for (int n = 0; n < pend_fifo.size(); n++)
+          if (pend_fifo[n].tag == gx_nfa_dv_tag) begin
+            add[pend_fifo[n].step] += $countones(pend_fifo[n].mask & ~gx_nfa_dv_dup);
+            pend_fifo.delete(n);
+            break;
+          end
+        end
+        if (gx_nfa_is_take) begin
+          id = gx_nfa_is_step_q;
+          if (!gx_nfa_is_pend_q) add[id] += $countones(gx_nfa_is_mask_q);
+          else if (gx_nfa_dv_valid && gx_nfa_dv_tag == gx_nfa_is_tag_q)
+            add[id] += $countones(gx_nfa_is_mask_q & ~gx_nfa_dv_dup);
+          else pend_fifo.push_back('{id, gx_nfa_is_tag_q, gx_nfa_is_mask_q});
+          if (gx_nfa_is_finish) finish_q[id] <= cycle;
+        end
+        for (int s = 0; s < NSTEP; s++)
+        if (!(gx_nfa_launch && gx_nfa_launch_step == s)) count_q[s] <= count_q[s] + add[s];
+      end
+      if (gx_stk_cm_valid) set_fifo.push_back(gx_stk_cm_count);
+      if (report_fifo.size() > 0 && (!report_fifo[0].commit || set_fifo.size() > 0)) begin
+        report_t r;
+        r = report_fifo.pop_front();
+        step_done_q <= 1'b1;
+        step_doc_q <= r.doc;
+        step_cycles_q <= r.took;
+        step_states_q <= r.parents;
+        step_probes_q <= r.probes;
+        step_set_q <= r.commit ? set_fifo.pop_front() : 0;
+        step_wait_q <= int'(cycle - r.resolved);
       end
       if (gx_nfa_step_close) begin
         id = gx_nfa_take_step;
-        start_fifo.push_back(started_q[id] ? start_q[id] : finish_q[id]);
+        commit_fifo.push_back(gx_nfa_commit_sent);
+        // A first child's window opens no earlier than its parent's close
+        begin
+          longint opened;
+          opened = started_q[id] ? start_q[id] : finish_q[id];
+          if (child_q[id] && last_close_q > opened) opened = last_close_q;
+          start_fifo.push_back(opened);
+        end
+        if (gx_nfa_commit_sent) last_close_q <= cycle;
         count_fifo.push_back(count_q[id]);
         doc_fifo.push_back(doc_q[id]);
         probe_fifo.push_back(probes_q[id] + probe_add[id]);
@@ -439,13 +524,8 @@ module gx_nfa_chk #(
           probes = probe_fifo.pop_front();
           took = int'(cycle - started);
           slack = int'(parents) + BOUND - int'(took);
-          step_done_q <= 1'b1;
           docn = doc_fifo.pop_front();
-          step_doc_q <= docn;
-          step_cycles_q <= took;
-          step_states_q <= parents;
-          step_probes_q <= probes;
-          step_set_q <= gx_nfa_oc_commit ? gx_nfa_set_size : 0;
+          report_fifo.push_back('{docn, took, parents, probes, commit_fifo.pop_front(), cycle});
           steps_done_q <= steps_done_q + 1;
           if (slack < 0) steps_late_q <= steps_late_q + 1;
           if (trace_steps)
@@ -504,6 +584,7 @@ bind gx_nfa gx_nfa_chk #(
     .gx_nfa_rd_req(gx_nfa_rd_req),
     .gx_nfa_fr_newest_q(gx_nfa_fr_newest_q),
     .gx_nfa_launch(gx_nfa_launch),
+    .gx_nfa_launch_stream(gx_nfa_launch_stream),
     .gx_nfa_launch_step(gx_nfa_fr_s),
     .gx_nfa_is_active_q(gx_nfa_is_active_q),
     .gx_nfa_is_stk_q(gx_nfa_is_stk_q),
@@ -511,6 +592,11 @@ bind gx_nfa gx_nfa_chk #(
     .gx_nfa_is_finish(gx_nfa_is_finish),
     .gx_nfa_is_mask_q(gx_nfa_is_mask_q),
     .gx_nfa_is_step_q(gx_nfa_is_step_q),
+    .gx_nfa_is_pend_q(gx_nfa_is_pend_q),
+    .gx_nfa_is_tag_q(gx_nfa_is_tag_q),
+    .gx_nfa_dv_valid(gx_nfa_dv_valid),
+    .gx_nfa_dv_tag(gx_nfa_dv_tag),
+    .gx_nfa_dv_dup(gx_nfa_dv_dup),
     .gx_nfa_pb_busy_q(gx_nfa_pb_busy_q),
     .gx_nfa_commits_owed_q(gx_nfa_commits_owed_q),
     .gx_nfa_ends_owed_q(gx_nfa_ends_owed_q),
@@ -527,7 +613,7 @@ bind gx_nfa gx_nfa_chk #(
     .gx_nfa_step_close(gx_nfa_step_close),
     .gx_nfa_take_step(gx_nfa_take_step),
     .gx_nfa_resolve(u_col.gx_nfa_resolve),
-    .gx_nfa_oc_commit(u_col.gx_nfa_oc_commit),
-    .gx_nfa_set_size(u_col.gx_nfa_rs_head[USED_W-1:0]),
+    .gx_nfa_commit_sent(u_col.gx_nfa_commit_sent),
+    .gx_stk_cm_count(gx_stk_cm_count),
     .gx_nfa_idle(gx_nfa_idle)
 );

@@ -17,7 +17,7 @@ order: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -DGX_BUILD_SMALL -I. gx_ram_free.sv gx_nfa_lane.v gx_nfa_out.v gx_nfa_col.v gx_nfa.v gx_nfa_props.sv --top gx_nfa
+read_slang -DGX_BUILD_SMALL -I. gx_ram_free.sv gx_nfa_lane.v gx_nfa_out.v gx_nfa_col.v gx_nfa.v gx_nfa_props.sv --top gx_nfa -G EARLY_RESOLVE=0
 prep -top gx_nfa
 flatten
 techmap t:$shiftx

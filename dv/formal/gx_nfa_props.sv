@@ -6,7 +6,8 @@ module gx_nfa_props #(
     parameter int STATE_W = 11,
     parameter int UNKNOWN = 1024,
     parameter int DEPTH   = 64,
-    parameter int CREDITS = 8
+    parameter int CREDITS = 8,
+    parameter int SPW     = 2
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -29,10 +30,15 @@ module gx_nfa_props #(
     input logic             gx_nfa_idle,
     input logic [STATE_W-1:0] gx_csr_start_state,
     input logic [STATE_W:0] gx_csr_accept_count,
+    input logic [STATE_W:0] gx_csr_spread_first,
     input logic             gx_csr_tbl_req,
     input logic             gx_nfa_op_valid,
     input logic             gx_stk_op_ready,
     input logic             gx_nfa_op_commit,
+    input logic [  SPW-1:0] gx_nfa_op_mask,
+    input logic [  SPW-1:0] gx_nfa_op_marks,
+    input logic             gx_stk_dv_valid,
+    input logic [  SPW-1:0] gx_stk_dv_dup,
     input logic             gx_stk_cm_valid,
     input logic             gx_stk_cm_ovf,
     input logic             gx_nfa_rd_req,
@@ -71,10 +77,12 @@ module gx_nfa_props #(
   logic                 config_held = 1'b0;
   logic [STATE_W-1:0] start_held;
   logic [  STATE_W:0] accept_held;
+  logic [  STATE_W:0] spread_held;
   always @(posedge clk) begin
     config_held <= 1'b1;
     start_held  <= gx_csr_start_state;
     accept_held <= gx_csr_accept_count;
+    spread_held <= gx_csr_spread_first;
   end
 
   no_table_access :
@@ -82,7 +90,8 @@ module gx_nfa_props #(
 
   config_stable :
   assume property (@(posedge clk)
-      !config_held || (gx_csr_start_state == start_held && gx_csr_accept_count == accept_held));
+      !config_held || (gx_csr_start_state == start_held && gx_csr_accept_count == accept_held &&
+                       gx_csr_spread_first == spread_held));
 
   // Follow the tag events as the predicate unit sends them
   logic             te_take;
@@ -176,6 +185,23 @@ module gx_nfa_props #(
     if (rst_n && gx_stk_pw_valid && gx_nfa_pw_ready && gx_stk_pw_last) read_open <= 1'b0;
     if (rst_n && gx_nfa_rd_req) read_open <= 1'b1;
   end
+
+  // The dedup verdict of each operation with appends comes three cycles after it, and it
+  // names marked slots only
+  logic [2:0] adds_hist = '0;
+  logic [SPW-1:0] marks_hist[0:2];
+  always @(posedge clk) begin
+    adds_hist <= {adds_hist[1:0], op_take && gx_nfa_op_mask != '0};
+    marks_hist[0] <= gx_nfa_op_mask & gx_nfa_op_marks;
+    marks_hist[1] <= marks_hist[0];
+    marks_hist[2] <= marks_hist[1];
+  end
+
+  dv_in_order :
+  assume property (@(posedge clk) gx_stk_dv_valid == (rst_n && adds_hist[2]));
+
+  dv_marked_only :
+  assume property (@(posedge clk) (gx_stk_dv_dup & ~marks_hist[2]) == '0);
 
   cm_answers_commit :
   assume property (@(posedge clk) !gx_stk_cm_valid || commits_out != responses);
@@ -288,10 +314,10 @@ module gx_nfa_props #(
   assert property (@(posedge clk)
       !(ae_take && ae_witness && gx_nfa_ae_kind == AE_DOC_END) || exc_sent == exc_due);
 
-  // Check that no credit comes back twice or ahead of its step's commit response
+  // Check that no credit comes back twice. A step that cannot pass ACTIVE returns its credit
+  // at its close, ahead of its commit response.
   credits_owed :
-  assert property (@(posedge clk)
-      !(rst_n && gx_nfa_credit_ret) || credits_out + (commits_out - responses) < starts_in);
+  assert property (@(posedge clk) !(rst_n && gx_nfa_credit_ret) || credits_out < starts_in);
 
   // Check that every credit is back once the unit is idle
   credits_back_when_idle :
@@ -317,7 +343,8 @@ bind gx_nfa gx_nfa_props #(
     .STATE_W(GX_STATE_W),
     .UNKNOWN(GX_SYM_UNKNOWN),
     .DEPTH  (GX_DEPTH),
-    .CREDITS(GX_CREDITS)
+    .CREDITS(GX_CREDITS),
+    .SPW    (GX_SPW)
 ) u_gx_nfa_props (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -340,10 +367,15 @@ bind gx_nfa gx_nfa_props #(
     .gx_nfa_idle      (gx_nfa_idle),
     .gx_csr_start_state (gx_csr_start_state),
     .gx_csr_accept_count(gx_csr_accept_count),
+    .gx_csr_spread_first(gx_csr_spread_first),
     .gx_csr_tbl_req   (gx_csr_tbl_req),
     .gx_nfa_op_valid  (gx_nfa_op_valid),
     .gx_stk_op_ready  (gx_stk_op_ready),
     .gx_nfa_op_commit (gx_nfa_op_commit),
+    .gx_nfa_op_mask   (gx_nfa_op_mask),
+    .gx_nfa_op_marks  (gx_nfa_op_marks),
+    .gx_stk_dv_valid  (gx_stk_dv_valid),
+    .gx_stk_dv_dup    (gx_stk_dv_dup),
     .gx_stk_cm_valid  (gx_stk_cm_valid),
     .gx_stk_cm_ovf    (gx_stk_cm_ovf),
     .gx_nfa_rd_req    (gx_nfa_rd_req),

@@ -66,6 +66,7 @@ module tb_gx_csr;
   localparam logic [11:0] A_START_STATE = 12'h048;
   localparam logic [11:0] A_ACCEPT_COUNT = 12'h04C;
   localparam logic [11:0] A_DOC_LIMIT = 12'h050;
+  localparam logic [11:0] A_SPREAD_FIRST = 12'h054;
   localparam logic [11:0] A_TBL_SEL = 12'h080;
   localparam logic [11:0] A_TBL_ADDR = 12'h084;
   localparam logic [11:0] A_TBL_CMD = 12'h088;
@@ -117,6 +118,7 @@ module tb_gx_csr;
   logic [24:0] doc_limit;
   logic [STATE_W-1:0] start_state;
   logic [STATE_W:0] accept_count;
+  logic [STATE_W:0] spread_first;
   logic tbl_req;
   logic tbl_we;
   logic [3:0] tbl_sel;
@@ -164,6 +166,7 @@ module tb_gx_csr;
       .gx_csr_doc_limit   (doc_limit),
       .gx_csr_start_state (start_state),
       .gx_csr_accept_count(accept_count),
+      .gx_csr_spread_first(spread_first),
       .gx_csr_tbl_req     (tbl_req),
       .gx_csr_tbl_we      (tbl_we),
       .gx_csr_tbl_sel     (tbl_sel),
@@ -546,7 +549,7 @@ module tb_gx_csr;
   task automatic test_reset_values();
     logic [11:0] unused[] = '{
         12'h00C,
-        12'h054,
+        12'h058,
         12'h07C,
         12'h08C,
         12'h0BC,
@@ -581,8 +584,9 @@ module tb_gx_csr;
     rd(A_START_STATE, 0, "START_STATE");
     rd(A_ACCEPT_COUNT, 0, "ACCEPT_COUNT");
     rd(A_DOC_LIMIT, 32'h0100_0000, "DOC_LIMIT");
-    check(doc_limit === 25'h100_0000 && start_state === '0 && accept_count === '0,
-          "image ports after reset");
+    rd(A_SPREAD_FIRST, STATES, "SPREAD_FIRST");
+    check(doc_limit === 25'h100_0000 && start_state === '0 && accept_count === '0 &&
+          spread_first === (STATE_W + 1)'(STATES), "image ports after reset");
     check(accepting === 1'b0 && tbl_req === 1'b0, "control ports after reset");
     rd(A_TBL_SEL, 0, "TBL_SEL");
     rd(A_TBL_ADDR, 0, "TBL_ADDR");
@@ -618,10 +622,13 @@ module tb_gx_csr;
     rd(A_START_STATE, (32'd1 << STATE_W) - 1, "START_STATE keeps the state width");
     wr(A_ACCEPT_COUNT, 32'hFFFF_FFFF, OKAY, "ACCEPT_COUNT");
     rd(A_ACCEPT_COUNT, (32'd1 << (STATE_W + 1)) - 1, "ACCEPT_COUNT keeps the width plus one");
+    wr(A_SPREAD_FIRST, 32'hFFFF_FFFF, OKAY, "SPREAD_FIRST");
+    rd(A_SPREAD_FIRST, (32'd1 << (STATE_W + 1)) - 1, "SPREAD_FIRST keeps the width plus one");
     wr(A_START_STATE, 32'd5, OKAY, "START_STATE");
     wr(A_ACCEPT_COUNT, STATES, OKAY, "ACCEPT_COUNT");
-    check(start_state === STATE_W'(5) && accept_count === (STATE_W + 1)'(STATES),
-          "image ports follow the registers");
+    wr(A_SPREAD_FIRST, STATES - 3, OKAY, "SPREAD_FIRST");
+    check(start_state === STATE_W'(5) && accept_count === (STATE_W + 1)'(STATES) &&
+          spread_first === (STATE_W + 1)'(STATES - 3), "image ports follow the registers");
   endtask
 
   // DOC_LIMIT range
@@ -659,6 +666,8 @@ module tb_gx_csr;
     wr_rejected(A_START_STATE, 32'd77, "START_STATE while accepting");
     wr_rejected(A_ACCEPT_COUNT, 32'd77, "ACCEPT_COUNT while accepting");
     wr_rejected(A_DOC_LIMIT, 32'd1000, "DOC_LIMIT while accepting");
+    wr_rejected(A_SPREAD_FIRST, 32'd9, "SPREAD_FIRST while accepting");
+    rd(A_SPREAD_FIRST, STATES - 3, "SPREAD_FIRST unchanged");
     rd(A_START_STATE, 32'd5, "START_STATE unchanged");
     rd(A_ACCEPT_COUNT, STATES, "ACCEPT_COUNT unchanged");
     rd(A_DOC_LIMIT, 32'h0100_0000, "DOC_LIMIT unchanged");
@@ -1037,6 +1046,7 @@ module tb_gx_csr;
     rd(A_CTRL, 0, "CTRL cleared by reset");
     rd(A_START_STATE, 0, "START_STATE reset value");
     rd(A_DOC_LIMIT, 32'h0100_0000, "DOC_LIMIT reset value");
+    rd(A_SPREAD_FIRST, STATES, "SPREAD_FIRST reset value");
     check_counters("counter after a second reset");
   endtask
 

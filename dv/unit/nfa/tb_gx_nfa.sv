@@ -72,6 +72,7 @@ module tb_gx_nfa;
   // Registers and table bus
   logic [GX_STATE_W-1:0] gx_csr_start_state = '0;
   logic [GX_STATE_W:0] gx_csr_accept_count = '0;
+  logic [GX_STATE_W:0] gx_csr_spread_first = GX_STATES;
   logic gx_csr_tbl_req = 1'b0;
   logic gx_csr_tbl_we = 1'b0;
   logic [3:0] gx_csr_tbl_sel = '0;
@@ -96,6 +97,8 @@ module tb_gx_nfa;
   logic gx_stk_cm_valid;
   logic gx_stk_cm_ovf;
   logic [USED_W-1:0] gx_stk_cm_count;
+  logic gx_stk_dv_valid;
+  logic [GX_SPW-1:0] gx_stk_dv_dup;
   logic gx_nfa_rd_req;
   logic [GX_DEPTH_W-1:0] gx_nfa_rd_depth;
   logic gx_nfa_rd_live;
@@ -130,6 +133,7 @@ module tb_gx_nfa;
       .gx_nfa_ae_code     (gx_nfa_ae_code),
       .gx_csr_start_state (gx_csr_start_state),
       .gx_csr_accept_count(gx_csr_accept_count),
+      .gx_csr_spread_first(gx_csr_spread_first),
       .gx_csr_tbl_req     (gx_csr_tbl_req),
       .gx_csr_tbl_we      (gx_csr_tbl_we),
       .gx_csr_tbl_sel     (gx_csr_tbl_sel),
@@ -152,6 +156,8 @@ module tb_gx_nfa;
       .gx_stk_cm_valid    (gx_stk_cm_valid),
       .gx_stk_cm_ovf      (gx_stk_cm_ovf),
       .gx_stk_cm_count    (gx_stk_cm_count),
+      .gx_stk_dv_valid    (gx_stk_dv_valid),
+      .gx_stk_dv_dup      (gx_stk_dv_dup),
       .gx_nfa_rd_req      (gx_nfa_rd_req),
       .gx_nfa_rd_depth    (gx_nfa_rd_depth),
       .gx_nfa_rd_live     (gx_nfa_rd_live),
@@ -180,6 +186,8 @@ module tb_gx_nfa;
       .gx_stk_cm_valid (gx_stk_cm_valid),
       .gx_stk_cm_ovf   (gx_stk_cm_ovf),
       .gx_stk_cm_count (gx_stk_cm_count),
+      .gx_stk_dv_valid (gx_stk_dv_valid),
+      .gx_stk_dv_dup   (gx_stk_dv_dup),
       .gx_nfa_rd_req   (gx_nfa_rd_req),
       .gx_nfa_rd_depth (gx_nfa_rd_depth),
       .gx_nfa_rd_live  (gx_nfa_rd_live),
@@ -261,8 +269,8 @@ module tb_gx_nfa;
 
   // Place a transition in the first free entry of its chain
   function automatic void add_trans(input int state, input int sym, input int pkey, input int ta,
-                                    input int tb);
-    int bank = state % GX_NBANKS;
+                                    input int tb, input int in_bank = -1);
+    int bank = in_bank >= 0 ? in_bank : state % GX_NBANKS;
     int index = bucket_of(state, sym);
     logic [GX_TENT_W-1:0] ent = '0;
     logic [GX_TBUCKET_W-1:0] bkt;
@@ -354,6 +362,7 @@ module tb_gx_nfa;
     for (int b = 0; b < GX_NBANKS; b++) bkt_img[b].delete();
     gx_csr_start_state  = start;
     gx_csr_accept_count = accept_count;
+    gx_csr_spread_first = GX_STATES;
   endtask
 
   // Reference model of the step
@@ -368,7 +377,16 @@ module tb_gx_nfa;
 
   function automatic void model_probe(input int state, input int sym, input int preds[$],
                                       ref int raw[$], ref bit fault);
-    int bank = state % GX_NBANKS;
+    // A spread state's keys may sit in every bank
+    if (state >= gx_csr_spread_first) begin
+      for (int b = 0; b < GX_NBANKS; b++) model_probe_bank(state, sym, preds, b, raw, fault);
+    end else begin
+      model_probe_bank(state, sym, preds, state % GX_NBANKS, raw, fault);
+    end
+  endfunction
+
+  function automatic void model_probe_bank(input int state, input int sym, input int preds[$],
+                                           input int bank, ref int raw[$], ref bit fault);
     int index = bucket_of(state, sym);
     logic [GX_TBUCKET_W-1:0] bkt;
     for (int hop = 0; hop < GX_CHAIN_LIMIT; hop++) begin
@@ -606,6 +624,16 @@ module tb_gx_nfa;
     end
   end
 
+  // Streaming coverage
+  int stream_launches = 0;
+  int stream_fallbacks = 0;
+  int stream_cancels = 0;
+  always @(posedge clk) begin
+    if (u_nfa.gx_nfa_launch_stream) stream_launches++;
+    if (u_nfa.gx_nfa_fall_back) stream_fallbacks++;
+    stream_cancels += u_nfa.u_gx_nfa_chk.lane_cancels;
+  end
+
   bit trace = 0;
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -655,7 +683,7 @@ module tb_gx_nfa;
       step_t st;
       // The step ran from its start to the cycle before this one
       took = u_nfa.u_gx_nfa_chk.step_cycles_q;
-      from = cycle - 1 - took;
+      from = cycle - 1 - took - u_nfa.u_gx_nfa_chk.step_wait_q;
       if (got_steps.size() == 0) first_cycle_seen = from;
       allowed = u_nfa.u_gx_nfa_chk.step_states_q + BOUND + (stall_cycles - stall_ring[from%RING]);
       hops = hop_total - hop_ring[from%RING];
@@ -1318,6 +1346,183 @@ module tb_gx_nfa;
     ev_doc_end();
   endtask
 
+  // Streaming first children: ACTIVE reached and passed in a parent whose child streams
+  task automatic case_stream_active();
+    int k_self = 0;
+    int r_leaf = 0;
+    int levels = 0;
+    for (int k = 4; k <= 96 && levels == 0; k++) begin
+      for (int r = 0; r <= k && levels == 0; r++) begin
+        int used = 1;
+        for (int n = 1; n < GX_DEPTH && used < GX_ACTIVE; n++) begin
+          used += (n < k ? n : k) + (n - 1 < r ? n - 1 : r);
+          if (used == GX_ACTIVE) begin
+            k_self = k;
+            r_leaf = r;
+            levels = n;
+          end
+        end
+      end
+    end
+    new_image(S0, 2);
+    set_hdr(S0, 1, 0, 0, 0, 0, tgt(1000, 1));
+    for (int j = 0; j < k_self; j++)
+      set_hdr(1000 + j, 0, 0, 1, j < r_leaf ? tgt(1200 + j, 0) : 0, 0, j + 1 < k_self ? tgt(
+              1000 + j + 1, 1) : 0);
+    for (int pass = 0; pass < 2; pass++) begin
+      ev_start(SYM_A, 0);
+      repeat (levels - 1 + pass) ev_start(SYM_C, 0);
+      ev_start(SYM_C, 0);
+      ev_start(SYM_C, 1);
+      repeat (levels + 1 + pass) ev_end();
+      ev_doc_end();
+    end
+  endtask
+
+  // A table fault in a parent whose child streams, and the document after it
+  task automatic case_stream_fault();
+    new_image(S0, 4);
+    set_hdr(S0, 1, 0, 0, 0, 0, 0);
+    add_trans(S0, SYM_A, GX_PKEY_NONE, tgt(60, 0), tgt(1, 0));
+    set_hdr(60, 1, 0, 1, 0, 0, 0);
+    add_trans(60, SYM_A, GX_PKEY_NONE, tgt(2, 0), 0);
+    fill_chain(60 % GX_NBANKS, bucket_of(60, SYM_B), GX_CHAIN_LIMIT + 4, 1);
+    ev_start(SYM_A, 0);
+    ev_start(SYM_B, 0);
+    ev_start(SYM_A, 0);
+    ev_start(SYM_A, 1);
+    repeat (3) ev_end();
+    ev_doc_end();
+    ev_start(SYM_A, 0);
+    ev_start(SYM_A, 0);
+    ev_start(SYM_A, 1);
+    repeat (2) ev_end();
+    ev_doc_end();
+  endtask
+
+  // Document ends and upstream exceptions while a child streams, and an empty first child
+  task automatic case_stream_ends();
+    new_image(S0, 4);
+    set_hdr(S0, 1, 0, 0, 0, 0, tgt(11, 1));
+    set_hdr(11, 1, 0, 1, tgt(2, 0), 0, 0);
+    add_trans(11, SYM_A, GX_PKEY_NONE, tgt(0, 0), tgt(12, 1));
+    add_trans(S0, SYM_A, GX_PKEY_NONE, tgt(1, 0), 0);
+    set_hdr(12, 1, 0, 1, 0, 0, 0);
+    add_trans(12, SYM_B, GX_PKEY_NONE, tgt(3, 0), 0);
+    // The stack's pre-reset depth is checked only up to the first exception, which sends a
+    // reset of its own, so the document that must end at depth zero comes first
+    ev_start(SYM_A, 0);
+    ev_start(SYM_B, 1);
+    ev_start(SYM_A, 0);
+    ev_start(SYM_B, 1);
+    ev_end();
+    ev_start(SYM_A, 0);
+    ev_end();
+    ev_end();
+    ev_doc_end();
+    ev_start(SYM_A, 0);
+    ev_start(SYM_A, 0);
+    ev_start(SYM_A, 0);
+    ev_exc(GX_ST_MALFORMED, GX_MAL_EOF);
+    ev_doc_end();
+    ev_start(SYM_A, 0);
+    ev_start(SYM_A, 0);
+    ev_exc(GX_ST_MALFORMED, GX_MAL_MISMATCH);
+    ev_doc_end();
+  endtask
+
+  // A parent set of 512 states feeding a child, past the stream queue. Each level doubles the
+  // set, which keeps every step of the one-lane build within its bound.
+  task automatic case_stream_wide();
+    int level[$];
+    int next_id = 100;
+    new_image(S0, 4);
+    set_hdr(S0, 1, 0, 0, 0, 0, 0);
+    for (int p = 0; p < 8; p++) begin
+      add_trans(S0, SYM_A, p, tgt(next_id, 0), tgt(next_id + 1, 0));
+      level.push_back(next_id);
+      level.push_back(next_id + 1);
+      next_id += 2;
+    end
+    for (int depth = 0; depth < 5; depth++) begin
+      int children[$];
+      foreach (level[n]) begin
+        set_hdr(level[n], 0, 0, 0, tgt(next_id, 0), 0, tgt(next_id + 1, 0));
+        children.push_back(next_id);
+        children.push_back(next_id + 1);
+        next_id += 2;
+      end
+      level = children;
+    end
+    foreach (level[n]) begin
+      set_hdr(level[n], 1, 0, 0, 0, 0, 0);
+      add_trans(level[n], SYM_B, GX_PKEY_NONE, tgt(n % 4, 1), 0);
+    end
+    ev_start(SYM_A, 0, '{0, 1, 2, 3, 4, 5, 6, 7});
+    repeat (5) ev_start(SYM_A, 0);
+    ev_start(SYM_B, 0);
+    ev_start(SYM_C, 1);
+    repeat (7) ev_end();
+    ev_doc_end();
+    ev_start(SYM_A, 0, '{0, 1, 2, 3, 4, 5, 6, 7});
+    repeat (5) ev_start(SYM_A, 0);
+    ev_start(SYM_D, 1);
+    ev_start(SYM_B, 1);
+    repeat (6) ev_end();
+    ev_doc_end();
+
+    // Three parents with 64 predicated targets each, all targets in one lane, so that their
+    // operations overflow the stream queue while the child streams and it falls back
+    new_image(S0, 4);
+    set_hdr(S0, 0, 0, 0, tgt(41, 0), tgt(42, 0), tgt(43, 0));
+    for (int i = 0; i < 3; i++) begin
+      set_hdr(41 + i, 1, 0, 0, 0, 0, 0);
+      for (int p = 0; p < 32; p++)
+        add_trans(41 + i, SYM_C, p, tgt(8 * (64 + 64 * i + 2 * p), 0),
+                  tgt(8 * (65 + 64 * i + 2 * p), 0));
+    end
+    begin
+      int preds[$];
+      for (int p = 0; p < 32; p++) preds.push_back(p);
+      ev_start(SYM_A, 0);
+      ev_start(SYM_C, 0, preds);
+    end
+    ev_start(SYM_B, 0);
+    ev_start(SYM_D, 1);
+    repeat (3) ev_end();
+    ev_doc_end();
+  endtask
+
+  // A spread state with 32 predicated keys placed over every bank, and its parent in a stream
+  task automatic case_spread();
+    int preds[$];
+    new_image(S0, 8);
+    gx_csr_spread_first = 900;
+    set_hdr(S0, 1, 0, 0, 0, 0, 0);
+    add_trans(S0, SYM_A, GX_PKEY_NONE, tgt(900, 0), tgt(901, 0));
+    set_hdr(900, 1, 1, 0, 0, 0, 0);
+    set_hdr(901, 1, 0, 1, 0, 0, 0);
+    add_trans(900, SYM_A, GX_PKEY_NONE, tgt(0, 0), 0);
+    add_trans(901, SYM_A, GX_PKEY_NONE, tgt(1, 0), tgt(901, 1), 0);
+    for (int p = 0; p < 32; p++) begin
+      preds.push_back(p);
+      add_trans(900, SYM_A, p, tgt(600 + 2 * p, 0), tgt(601 + 2 * p, p % 3 == 0), p % GX_NBANKS);
+    end
+    add_trans(900, GX_SYM_WILD, 7, tgt(2, 0), tgt(700, 1), (900 + 1) % GX_NBANKS);
+    add_trans(900, GX_SYM_WILD, 8, tgt(3, 0), 0, 900 % GX_NBANKS);
+    ev_start(SYM_A, 0);
+    ev_start(SYM_A, 0, preds);
+    ev_start(SYM_B, 1, '{7, 8});
+    ev_end();
+    ev_start(SYM_A, 0, '{8, 3});
+    ev_start(SYM_C, 1);
+    ev_end();
+    ev_start(SYM_A, 0);
+    ev_start(SYM_A, 1, '{1});
+    repeat (2) ev_end();
+    ev_doc_end();
+  endtask
+
   task automatic table_readback();
     logic [GX_TBL_DATA_W-1:0] data;
     logic [GX_TBL_DATA_W-1:0] back;
@@ -1428,6 +1633,24 @@ module tb_gx_nfa;
     run_case("every state of a large step in one lane");
     case_lane_fault();
     run_case("table fault in one lane among overlapping steps");
+    case_stream_active();
+    run_case("ACTIVE reached and passed in a parent while its child streams");
+    case_stream_fault();
+    run_case("table fault in a parent while its child streams");
+    case_stream_ends();
+    run_case("document end, exception and empty child while a child streams");
+    case_stream_wide();
+    run_case("parent set of 512 states feeding a streaming child");
+    case_spread();
+    run_case("spread state with 32 predicated keys over the banks");
+    $display("case streaming coverage: %0d streamed launches, %0d fallbacks to the stack, %0d duplicates cancelled in the lanes",
+             stream_launches, stream_fallbacks, stream_cancels);
+    if (stream_launches == 0 || stream_fallbacks == 0 || stream_cancels == 0) begin
+      $display("  FAIL a streaming path was not reached");
+      failed++;
+    end else begin
+      passed++;
+    end
 
     $display(
         "case dedup coverage: %0d in-flight hits, %0d table hits, %0d generation wraps inside a document",
