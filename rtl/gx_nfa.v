@@ -181,17 +181,21 @@ module gx_nfa #(
       if (gx_nfa_tq_pop) gx_nfa_tq_rd_q <= !gx_nfa_tq_rd_q;
     end
   end
-  always @(posedge clk) begin
-    if (gx_nfa_tq_push)
-      gx_nfa_tq_q[gx_nfa_tq_wr_q] <= {
-        gx_prd_te_code,
-        gx_prd_te_status,
-        gx_prd_te_off,
-        gx_prd_te_empty,
-        gx_prd_te_pred,
-        gx_prd_te_sym,
-        gx_prd_te_kind
-      };
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (l = 0; l < 2; l = l + 1) gx_nfa_tq_q[l] <= {TQ_W{1'b0}};
+    end else begin
+      if (gx_nfa_tq_push)
+        gx_nfa_tq_q[gx_nfa_tq_wr_q] <= {
+          gx_prd_te_code,
+          gx_prd_te_status,
+          gx_prd_te_off,
+          gx_prd_te_empty,
+          gx_prd_te_pred,
+          gx_prd_te_sym,
+          gx_prd_te_kind
+        };
+    end
   end
   wire [TQ_W-1:0] gx_nfa_tq_head = gx_nfa_tq_q[gx_nfa_tq_rd_q];
   wire gx_nfa_ev_valid = gx_nfa_tq_count_q != 2'd0;
@@ -746,9 +750,13 @@ module gx_nfa #(
     end
   end
 
-  always @(posedge clk) begin
-    if (gx_nfa_is_load && gx_nfa_pc_fill_q && !gx_nfa_pc_count_q[PC_IW])
-      gx_nfa_pc_words_q[gx_nfa_pc_count_q[PC_IW-1:0]] <= gx_nfa_pw_word;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (l = 0; l < PC_WORDS; l = l + 1) gx_nfa_pc_words_q[l] <= {SPW * (GX_STATE_W + 1) {1'b0}};
+    end else begin
+      if (gx_nfa_is_load && gx_nfa_pc_fill_q && !gx_nfa_pc_count_q[PC_IW])
+        gx_nfa_pc_words_q[gx_nfa_pc_count_q[PC_IW-1:0]] <= gx_nfa_pw_word;
+    end
   end
 
   // Hash each state of the next word with its step's element symbol, so that a lane reads
@@ -992,11 +1000,18 @@ module gx_nfa #(
     end
   end
 
-  always @(posedge clk) begin
-    if (gx_nfa_launch) gx_nfa_pb_sym_q[gx_nfa_fr_s] <= gx_nfa_ev_sym;
-    if (gx_nfa_pred_write)
-      gx_nfa_pb_ids_q[gx_nfa_fr_s][gx_nfa_pb_count_q[gx_nfa_fr_s][4:0]*GX_PRED_W+:GX_PRED_W] <=
-          gx_nfa_ev_pred;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (l = 0; l < NSTEP; l = l + 1) begin
+        gx_nfa_pb_sym_q[l] <= {GX_SYM_W{1'b0}};
+        gx_nfa_pb_ids_q[l] <= {NPRED * GX_PRED_W{1'b0}};
+      end
+    end else begin
+      if (gx_nfa_launch) gx_nfa_pb_sym_q[gx_nfa_fr_s] <= gx_nfa_ev_sym;
+      if (gx_nfa_pred_write)
+        gx_nfa_pb_ids_q[gx_nfa_fr_s][gx_nfa_pb_count_q[gx_nfa_fr_s][4:0]*GX_PRED_W+:GX_PRED_W] <=
+            gx_nfa_ev_pred;
+    end
   end
 
   // Table bus: find the lane, its bank and the row, and register them towards the RAMs

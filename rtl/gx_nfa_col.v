@@ -131,8 +131,12 @@ module gx_nfa_col #(
   reg [BQ_IW-1:0] gx_nfa_bq_rd_q, gx_nfa_bq_wr_q;
   assign gx_nfa_bq_room = gx_nfa_bq_count_q != BQ_DEPTH;
   wire [BQ_W-1:0] gx_nfa_bq_head = gx_nfa_bq_q[gx_nfa_bq_rd_q];
-  always @(posedge clk) begin
-    if (gx_nfa_bq_push) gx_nfa_bq_q[gx_nfa_bq_wr_q] <= gx_nfa_bq_entry;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < BQ_DEPTH; i = i + 1) gx_nfa_bq_q[i] <= {BQ_W{1'b0}};
+    end else begin
+      if (gx_nfa_bq_push) gx_nfa_bq_q[gx_nfa_bq_wr_q] <= gx_nfa_bq_entry;
+    end
   end
 
   // Hold the current command in a register ahead of the queue
@@ -386,12 +390,19 @@ module gx_nfa_col #(
   wire gx_nfa_resolve = gx_nfa_oc_ready && !(gx_nfa_res_report_try && gx_nfa_fail_pending);
   wire gx_nfa_res_report = gx_nfa_resolve && gx_nfa_res_report_try;
 
-  always @(posedge clk) begin
-    if (gx_nfa_step_close)
-      gx_nfa_oc_q[gx_nfa_oc_wr_q] <= {
-        gx_nfa_cmd_off, gx_nfa_step_table, !gx_nfa_cmd_empty && !gx_nfa_early
-      };
-    if (gx_nfa_rs_push) gx_nfa_rs_q[gx_nfa_rs_wr_q] <= {gx_stk_cm_ovf, gx_stk_cm_count};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < OC_DEPTH; i = i + 1) begin
+        gx_nfa_oc_q[i] <= {OC_W{1'b0}};
+        gx_nfa_rs_q[i] <= {(USED_W + 1) {1'b0}};
+      end
+    end else begin
+      if (gx_nfa_step_close)
+        gx_nfa_oc_q[gx_nfa_oc_wr_q] <= {
+          gx_nfa_cmd_off, gx_nfa_step_table, !gx_nfa_cmd_empty && !gx_nfa_early
+        };
+      if (gx_nfa_rs_push) gx_nfa_rs_q[gx_nfa_rs_wr_q] <= {gx_stk_cm_ovf, gx_stk_cm_count};
+    end
   end
 
   // Document end and exception towards the output

@@ -233,16 +233,28 @@ module gx_nfa_lane (
     end
   end
 
-  always @(posedge clk) begin
-    for (i = 0; i < SPW; i = i + 1) begin
-      if (gx_nfa_iq_push && gx_nfa_iq_write[i]) begin
-        gx_nfa_iq_state_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_states[i*GX_STATE_W+:GX_STATE_W];
-        gx_nfa_iq_bkt_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_bkts[i*GX_TBKT_W+:GX_TBKT_W];
-        gx_nfa_iq_step_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_step;
-        gx_nfa_iq_tag_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_tag;
-        gx_nfa_iq_pos_q[gx_nfa_iq_slot[i]] <= i[SLOT_IW-1:0];
-        gx_nfa_iq_home_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_home[i];
-        gx_nfa_iq_spread_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_spread[i];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_nfa_iq_home_q <= {IQ_DEPTH{1'b0}};
+      gx_nfa_iq_spread_q <= {IQ_DEPTH{1'b0}};
+      for (k = 0; k < IQ_DEPTH; k = k + 1) begin
+        gx_nfa_iq_state_q[k] <= {GX_STATE_W{1'b0}};
+        gx_nfa_iq_bkt_q[k] <= {GX_TBKT_W{1'b0}};
+        gx_nfa_iq_step_q[k] <= {STEP_W{1'b0}};
+        gx_nfa_iq_tag_q[k] <= {TAG_W{1'b0}};
+        gx_nfa_iq_pos_q[k] <= {SLOT_IW{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < SPW; i = i + 1) begin
+        if (gx_nfa_iq_push && gx_nfa_iq_write[i]) begin
+          gx_nfa_iq_state_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_states[i*GX_STATE_W+:GX_STATE_W];
+          gx_nfa_iq_bkt_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_bkts[i*GX_TBKT_W+:GX_TBKT_W];
+          gx_nfa_iq_step_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_step;
+          gx_nfa_iq_tag_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_tag;
+          gx_nfa_iq_pos_q[gx_nfa_iq_slot[i]] <= i[SLOT_IW-1:0];
+          gx_nfa_iq_home_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_home[i];
+          gx_nfa_iq_spread_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_spread[i];
+        end
       end
     end
   end
@@ -315,8 +327,11 @@ module gx_nfa_lane (
 
   // Take the next state into the header and bucket reads when no continuation needs the
   // transition bank
-  wire gx_nfa_in_go = !gx_nfa_cs_pick_v && gx_nfa_in_room && gx_nfa_chain_room &&
-      gx_nfa_credit[gx_nfa_in_step];
+  // A queued probe goes ahead of the next state, because it belongs to an older state and
+  // possibly an older step, which a streaming child's states must not hold back
+  wire gx_nfa_pq_ready;
+  wire gx_nfa_in_go = !gx_nfa_cs_pick_v && !gx_nfa_pq_ready && gx_nfa_in_room &&
+      gx_nfa_chain_room && gx_nfa_credit[gx_nfa_in_step];
   assign gx_nfa_byp = gx_nfa_iq_empty && gx_nfa_iq_push && gx_nfa_iq_want != {SPW{1'b0}} &&
       gx_nfa_in_go;
   wire gx_nfa_in_fire = (!gx_nfa_iq_empty && gx_nfa_in_go) || gx_nfa_byp;
@@ -353,8 +368,9 @@ module gx_nfa_lane (
   wire [2:0] gx_nfa_pq_left = gx_nfa_pq_flags & ~gx_nfa_pq_issued_q;
   wire [2:0] gx_nfa_pq_pick = gx_nfa_pq_left[0] ? 3'b001 : gx_nfa_pq_left[1] ? 3'b010 : 3'b100;
   wire gx_nfa_pq_final = (gx_nfa_pq_left & ~gx_nfa_pq_pick) == 3'b000;
-  wire gx_nfa_head_go = !gx_nfa_cs_pick_v && !gx_nfa_in_fire && gx_nfa_pq_nonempty &&
-      gx_nfa_credit[gx_nfa_pq_step] && gx_nfa_chain_room;
+  assign gx_nfa_pq_ready = gx_nfa_pq_nonempty && gx_nfa_credit[gx_nfa_pq_step] &&
+      gx_nfa_chain_room;
+  wire gx_nfa_head_go = !gx_nfa_cs_pick_v && gx_nfa_pq_ready;
   wire gx_nfa_pq_pop = gx_nfa_head_go && gx_nfa_pq_final;
   wire gx_nfa_pq_wild = !gx_nfa_pq_pick[1];
   wire gx_nfa_pq_other = !gx_nfa_pq_pick[0];
@@ -597,16 +613,20 @@ module gx_nfa_lane (
   wire gx_nfa_r2_probe = gx_nfa_r2_live &&
       (gx_nfa_r2_hdr ? gx_nfa_r2_named : (!gx_nfa_r2_first || gx_nfa_r2_known));
 
-  always @(posedge clk) begin
-    if (gx_nfa_pq_push)
-      gx_nfa_pq_q[gx_nfa_pq_wr_q] <= {
-        gx_nfa_r2_hdr,
-        gx_nfa_pq_in_flags,
-        gx_nfa_r2_bkt_w,
-        gx_nfa_r2_bkt,
-        gx_nfa_r2_state,
-        gx_nfa_r2_step
-      };
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 0; k < PQ_DEPTH; k = k + 1) gx_nfa_pq_q[k] <= {PQ_W{1'b0}};
+    end else begin
+      if (gx_nfa_pq_push)
+        gx_nfa_pq_q[gx_nfa_pq_wr_q] <= {
+          gx_nfa_r2_hdr,
+          gx_nfa_pq_in_flags,
+          gx_nfa_r2_bkt_w,
+          gx_nfa_r2_bkt,
+          gx_nfa_r2_state,
+          gx_nfa_r2_step
+        };
+    end
   end
 
   // Probes of (state, symbol) keys, which the bound checker counts
@@ -762,10 +782,19 @@ module gx_nfa_lane (
     end
   end
 
-  always @(posedge clk) begin
-    if (gx_nfa_r2_push) begin
-      gx_nfa_of_q[gx_nfa_r2_step][gx_nfa_of_wr_q[gx_nfa_r2_step]] <= gx_nfa_group;
-      gx_nfa_of_acc_q[gx_nfa_r2_step][gx_nfa_of_wr_q[gx_nfa_r2_step]] <= gx_nfa_group_acc;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 0; k < NSTEP; k = k + 1) begin
+        for (i = 0; i < OF_DEPTH; i = i + 1) begin
+          gx_nfa_of_q[k][i] <= {GROUP_W{1'b0}};
+          gx_nfa_of_acc_q[k][i] <= {SLOTS{1'b0}};
+        end
+      end
+    end else begin
+      if (gx_nfa_r2_push) begin
+        gx_nfa_of_q[gx_nfa_r2_step][gx_nfa_of_wr_q[gx_nfa_r2_step]] <= gx_nfa_group;
+        gx_nfa_of_acc_q[gx_nfa_r2_step][gx_nfa_of_wr_q[gx_nfa_r2_step]] <= gx_nfa_group_acc;
+      end
     end
   end
 
@@ -962,20 +991,26 @@ module gx_nfa_lane (
         end
       end
 
-      always @(posedge clk) begin
-        if (gx_nfa_rf_keep1 && !gx_nfa_rf_keep0) begin
-          gx_nfa_rf_offer0_q <= gx_nfa_rf_offer1_q;
-          gx_nfa_rf_acc_q[0] <= gx_nfa_rf_acc_q[1];
-        end else if (!gx_nfa_rf_keep0) begin
-          gx_nfa_rf_offer0_q <= gx_nfa_rf_fill0;
-          gx_nfa_rf_acc_q[0] <= gx_nfa_rf_fill0_acc;
-        end
-        if (gx_nfa_rf_keep_one) begin
-          gx_nfa_rf_offer1_q <= gx_nfa_rf_by_tgt;
-          gx_nfa_rf_acc_q[1] <= gx_nfa_rf_by_acc;
-        end else if (!gx_nfa_rf_keep_both) begin
-          gx_nfa_rf_offer1_q <= gx_nfa_rf_fill1;
-          gx_nfa_rf_acc_q[1] <= gx_nfa_rf_fill1_acc;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          gx_nfa_rf_offer0_q <= {GX_TGT_W{1'b0}};
+          gx_nfa_rf_offer1_q <= {GX_TGT_W{1'b0}};
+          gx_nfa_rf_acc_q <= 2'b00;
+        end else begin
+          if (gx_nfa_rf_keep1 && !gx_nfa_rf_keep0) begin
+            gx_nfa_rf_offer0_q <= gx_nfa_rf_offer1_q;
+            gx_nfa_rf_acc_q[0] <= gx_nfa_rf_acc_q[1];
+          end else if (!gx_nfa_rf_keep0) begin
+            gx_nfa_rf_offer0_q <= gx_nfa_rf_fill0;
+            gx_nfa_rf_acc_q[0] <= gx_nfa_rf_fill0_acc;
+          end
+          if (gx_nfa_rf_keep_one) begin
+            gx_nfa_rf_offer1_q <= gx_nfa_rf_by_tgt;
+            gx_nfa_rf_acc_q[1] <= gx_nfa_rf_by_acc;
+          end else if (!gx_nfa_rf_keep_both) begin
+            gx_nfa_rf_offer1_q <= gx_nfa_rf_fill1;
+            gx_nfa_rf_acc_q[1] <= gx_nfa_rf_fill1_acc;
+          end
         end
       end
 

@@ -85,12 +85,17 @@ module gx_nfa_out (
       gx_nfa_ev_push_s1  <= gx_nfa_ev_push;
     end
   end
-  always @(posedge clk) begin
-    for (i = 0; i < SPW; i = i + 1)
-    gx_nfa_acc_states_s1[i*GX_QID_W+:GX_QID_W] <= gx_nfa_acc_states[i*GX_STATE_W+:GX_QID_W];
-    gx_nfa_ev_entry_s1 <= {
-      gx_nfa_ev_code, gx_nfa_ev_status, gx_nfa_ev_off, {GX_QID_W{1'b0}}, gx_nfa_ev_kind
-    };
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_nfa_acc_states_s1 <= {SPW * GX_QID_W{1'b0}};
+      gx_nfa_ev_entry_s1 <= {AQ_W{1'b0}};
+    end else begin
+      for (i = 0; i < SPW; i = i + 1)
+      gx_nfa_acc_states_s1[i*GX_QID_W+:GX_QID_W] <= gx_nfa_acc_states[i*GX_STATE_W+:GX_QID_W];
+      gx_nfa_ev_entry_s1 <= {
+        gx_nfa_ev_code, gx_nfa_ev_status, gx_nfa_ev_off, {GX_QID_W{1'b0}}, gx_nfa_ev_kind
+      };
+    end
   end
 
   // Entries in the queue; the count given out adds the staged ones
@@ -144,14 +149,18 @@ module gx_nfa_out (
   end
   assign gx_nfa_aq_count = gx_nfa_aq_fill_q + {{(AQ_IW + 1 - NP_W) {1'b0}}, gx_nfa_npush};
 
-  always @(posedge clk) begin
-    for (i = 0; i < SPW; i = i + 1) begin
-      if (gx_nfa_acc_new[i])
-        gx_nfa_aq_q[gx_nfa_aq_idx[i]] <= {
-          {(GX_OFF_W + 6) {1'b0}}, gx_nfa_acc_states_s1[i*GX_QID_W+:GX_QID_W], GX_AE_ACCEPT
-        };
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < AQ_DEPTH; i = i + 1) gx_nfa_aq_q[i] <= {AQ_W{1'b0}};
+    end else begin
+      for (i = 0; i < SPW; i = i + 1) begin
+        if (gx_nfa_acc_new[i])
+          gx_nfa_aq_q[gx_nfa_aq_idx[i]] <= {
+            {(GX_OFF_W + 6) {1'b0}}, gx_nfa_acc_states_s1[i*GX_QID_W+:GX_QID_W], GX_AE_ACCEPT
+          };
+      end
+      if (gx_nfa_ev_push_s1) gx_nfa_aq_q[gx_nfa_aq_wr_q] <= gx_nfa_ev_entry_s1;
     end
-    if (gx_nfa_ev_push_s1) gx_nfa_aq_q[gx_nfa_aq_wr_q] <= gx_nfa_ev_entry_s1;
   end
 
 

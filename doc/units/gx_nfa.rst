@@ -122,9 +122,10 @@ Lane pipeline
        the queue empty goes straight to P
    * - P
      - RAM addresses
-     - Issue one read a cycle: a chain continuation first, else the next
-       state (its header and its bucket together), else the head of the
-       probe queue
+     - Issue one read a cycle: a chain continuation first, else the head of
+       the probe queue, else the next state (its header and its bucket
+       together). The queued probes belong to older states, so a streaming
+       child's states never hold back its parent's probes
    * - R1
      - ``gx_nfa_r1_*``
      - Wait for the reads, and hash (state, wildcard)
@@ -379,23 +380,32 @@ such a read from its forwarding buffer and holds the words at its output.
 Budgets
 -------
 
-The step bound is the parent count plus 16 cycles, from the cycle the step's
-first parent state enters a lane's header read to the cycle it resolves. A
-step with one parent state and a few targets resolves about 13 cycles after
-its first issue. A nesting level costs one step pipeline: the child launches
-one cycle after its parent's commit leaves the collector and issues one cycle
-later, and its first targets reach the collector six cycles after that.
+The step bound is the parent count plus 16 cycles. The window opens at the
+step's first parent state entering a lane's stage P, or for a first child at
+its parent's close if that comes later, and closes when the step resolves.
+A step with one parent state and a few targets resolves about 8 cycles after
+its first issue. A nesting level costs about seven cycles when the child's
+own load is small: a target leaves the collector, is accepted by ``gx_stk``
+in the next cycle, reaches the issue stage one cycle later through the stream
+queue, and the child's first targets leave the collector four cycles after
+they enter stage P.
 
 The lanes take one state a cycle each, the collector takes ``GX_SPW``
 targets a cycle and at most two from one lane, and dedup takes one marked
 target per bank a cycle. Because lane and dedup bank both follow the low
 state bits, a lane's own self-loop targets go through dedup one a cycle.
-Three cases exceed the bound:
+These cases exceed the bound:
 
-* Every further bucket of a chain adds three cycles to its step and to the
-  step behind it.
+* Every further bucket of a chain adds one read to its lane.
 * A start tag with many satisfied predicated targets on one key (a chain of
   several buckets) or more than two targets per parent state in one lane.
+  Spread states remove the chain once the image places their keys over the
+  banks.
+* A step whose first state issues while an unrelated step with a large fan-out
+  is still being collected waits for that step in the collector.
+* A streaming child passes every streamed duplicate through its lanes before
+  the verdict cancels it there, so a parent set with many duplicates costs
+  the child more lane cycles than its parent count.
 * The collector waits while the accept queue lacks room, so a step is late
   when ``gx_res`` falls behind the accept events of a document.
 
@@ -404,58 +414,42 @@ Figures on the payment corpus
 
 ``make test TEST_ONLY=top_payment`` runs the corpus in both builds with no
 output backpressure and the input always valid. The figures below are from
-that target with ``GX_CREDITS`` at 8 and a ``gx_res`` that takes one accept
-event a cycle. The columns "before" give the same run without the offer
-registers.
+that target with ``GX_CREDITS`` at 5 and the lexer and end path of this
+revision, which take about 40 cycles from the last beat to the header with
+the step engine idle.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Large
-     - Large, before
      - Small
-     - Small, before
      - Target
    * - Throughput, bytes a cycle
-     - 2.493
-     - 2.497
-     - 1.000
+     - 2.587
      - 1.000
      - 2.5 large, 0.9 small
    * - Worst result header after the last beat, cycles
-     - 117
-     - 126
-     - 49
-     - 49
+     - 81
+     - 48
      - 48
    * - Documents with the header over 48 cycles
-     - 94 of 96
-     - 94 of 96
-     - 2 of 96
-     - 2 of 96
+     - 24 of 96
+     - none of 96
      - none
    * - Steps past parent count plus 16
-     - 25 of 12,918, worst by 26 cycles
-     - 33 of 12,918, worst by 35 cycles
-     - none of 13,221, worst slack 2 cycles
-     - none of 13,221, worst slack 3 cycles
+     - 22 of 12,918, worst by 37 cycles
+     - none of 13,221, worst slack 8 cycles
      - none
 
-The offer registers add one cycle between a lane's last group of a step and
-the step's close, which costs the large build 375 cycles over the corpus
-(0.18%). Their refills avoid a held offer's dedup bank, which the collector
-did not do before, and this shortens the late steps. Both builds miss their
-latency target and the large build its throughput target.
-
-Before the offer registers, the step engine was busy in almost every cycle
-of the large build: the collector took targets in about 70% of the cycles
-(five a cycle on average), waited for the lanes in 16%, sent pops in 6% and
-waited for a first child's launch in 6%. These shares were not measured
-again. The lanes are loaded unevenly (the busiest lane holds 0.18 of a
-step's states on average against an even 0.125), and a lane's own self-loop
-targets pass dedup one a cycle, because lane and dedup bank follow the same
-low state bits.
+In the large build 60 of the 96 headers come 40 to 47 cycles after the last
+beat, 26 come 48 to 55 cycles after it and 10 later, so most of the latency
+is the end path. The late steps of the large build are siblings that issue
+behind an unrelated step of 68 to 81 parent states whose targets still fill
+the collector, and the streaming children of such siblings. A step that holds
+its launch until the other open step's states have passed the lanes did not
+shorten them (98 instead of 101 cycles for the worst) and cost throughput
+(2.492 bytes a cycle), so it was not kept.
 
 Timing
 ~~~~~~
@@ -514,8 +508,12 @@ Work credits
 ~~~~~~~~~~~~
 
 The credits bound the start tags between ``gx_lex`` and a resolved step, and
-so the backlog at a document's last byte. They were sized with
-``top_payment_large`` and a ``gx_res`` that takes one event a cycle:
+so the backlog at a document's last byte. A start tag holds one credit from
+the lexer's scan until its step resolves or the front drops it, and the unit
+returns each credit with one ``gx_nfa_credit_ret`` pulse. With the lexer of
+this revision, which advances a group only while two credits are free, ``C``
+credits admit ``C - 1`` start tags. They were sized with
+``make test TEST_ONLY=top_payment_large``:
 
 .. list-table::
    :header-rows: 1
@@ -524,34 +522,36 @@ so the backlog at a document's last byte. They were sized with
      - Bytes a cycle
      - Headers over 48 cycles
      - Worst header
-   * - 3
-     - 1.28
-     - 12
-     - 53
    * - 4
-     - 1.86
-     - 12
-     - 53
+     - 2.067
+     - 13
+     - 54
    * - 5
-     - 2.27
-     - 32
-     - 71
+     - 2.587
+     - 24
+     - 81
    * - 6
-     - 2.42
-     - 76
-     - 94
+     - 2.881
+     - 46
+     - 99
    * - 8
-     - 2.50
-     - 94
-     - 126
+     - 3.077
+     - 89
+     - 121
 
-The rows for 3 and 5 credits were measured one revision earlier, with four
-steps open at once, where the rows for 4, 6 and 8 gave the same figures as
-now.
-No value meets both targets, because the step engine runs the corpus at
-nearly its full rate and each start tag holds its credit from the lexer to
-its resolve. ``GX_CREDITS`` stays at 8, which keeps the throughput, and the
-latency target is missed.
+The rows for 4, 6 and 8 were measured before the probe queue took priority
+over the next state in a lane, which moved the row for 5 from 2.566 to 2.587
+bytes a cycle with the same latency. A start tag of the corpus brings 41
+bytes on average, so 2.5 bytes a cycle allows 16.4 cycles a step. With four
+start tags admitted, a step of the engine takes about 16 cycles with the
+loop busy, and the backlog at the last byte is at most four steps, most of
+them nested levels of about seven cycles each. ``GX_CREDITS`` is 5, the
+smallest count that keeps the throughput target. The headers over 48 cycles
+are then set by the end path outside this unit (about 40 cycles with the
+engine idle against the 24 of its budget), and with that budget the worst
+header of the table would come about 16 cycles earlier. When the lexer
+admits as many start tags as credits, the same backlog needs one credit
+less, and the count should be measured again.
 
 Idle flag
 ---------

@@ -189,19 +189,21 @@ module gx_nfa_props #(
   // The dedup verdict of each operation with appends comes three cycles after it, and it
   // names marked slots only
   logic [2:0] adds_hist = '0;
-  logic [SPW-1:0] marks_hist[0:2];
+  logic [SPW-1:0] marks_hist0;
+  logic [SPW-1:0] marks_hist1;
+  logic [SPW-1:0] marks_hist2;
   always @(posedge clk) begin
-    adds_hist <= {adds_hist[1:0], op_take && gx_nfa_op_mask != '0};
-    marks_hist[0] <= gx_nfa_op_mask & gx_nfa_op_marks;
-    marks_hist[1] <= marks_hist[0];
-    marks_hist[2] <= marks_hist[1];
+    adds_hist   <= {adds_hist[1:0], op_take && gx_nfa_op_mask != '0};
+    marks_hist0 <= gx_nfa_op_mask & gx_nfa_op_marks;
+    marks_hist1 <= marks_hist0;
+    marks_hist2 <= marks_hist1;
   end
 
   dv_in_order :
   assume property (@(posedge clk) gx_stk_dv_valid == (rst_n && adds_hist[2]));
 
   dv_marked_only :
-  assume property (@(posedge clk) (gx_stk_dv_dup & ~marks_hist[2]) == '0);
+  assume property (@(posedge clk) (gx_stk_dv_dup & ~marks_hist2) == '0);
 
   cm_answers_commit :
   assume property (@(posedge clk) !gx_stk_cm_valid || commits_out != responses);
