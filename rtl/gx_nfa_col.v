@@ -334,14 +334,19 @@ module gx_nfa_col #(
   reg gx_nfa_ub_sat_q;
   reg [BOUND_W-1:0] gx_nfa_ub_step_q;
   reg [BOUND_W-1:0] gx_nfa_ub_seg_q[0:GX_DEPTH];
-  reg [3:0] gx_nfa_ub_picks;
+
+  // Count the targets taken in a cycle from the take bits and add them a cycle later, and
+  // count the close cycle's own takes as a full operation, which keeps the collector's
+  // choice of targets off the path into the bound
+  reg [CW-1:0] gx_nfa_ub_picks;
+  reg [CW-1:0] gx_nfa_ub_picks_q;
   always @* begin
-    gx_nfa_ub_picks = 4'd0;
-    for (i = 0; i < SPW; i = i + 1) gx_nfa_ub_picks = gx_nfa_ub_picks + gx_nfa_col_mask[i];
+    gx_nfa_ub_picks = {CW{1'b0}};
+    for (i = 0; i < NCAND; i = i + 1) gx_nfa_ub_picks = gx_nfa_ub_picks + gx_nfa_cd_take[i];
   end
-  wire [BOUND_W:0] gx_nfa_ub_step_sum = {1'b0, gx_nfa_ub_step_q} +
-      ((gx_nfa_cmd_step && gx_nfa_col_en) ? {{(BOUND_W - 3) {1'b0}}, gx_nfa_ub_picks} :
-       {(BOUND_W + 1) {1'b0}});
+  wire [BOUND_W:0] gx_nfa_ub_run_sum = {1'b0, gx_nfa_ub_step_q} +
+      {{(BOUND_W + 1 - CW) {1'b0}}, gx_nfa_ub_picks_q};
+  wire [BOUND_W:0] gx_nfa_ub_step_sum = gx_nfa_ub_run_sum + SPW;
   wire [BOUND_W-1:0] gx_nfa_ub_step_all = gx_nfa_ub_step_sum[BOUND_W] ? BOUND_MAX :
       gx_nfa_ub_step_sum[BOUND_W-1:0];
   wire [BOUND_W:0] gx_nfa_ub_after_sum = {1'b0, gx_nfa_ub_used_q} + {1'b0, gx_nfa_ub_step_all};
@@ -471,6 +476,7 @@ module gx_nfa_col #(
       gx_nfa_ub_used_q <= {{(BOUND_W - 1) {1'b0}}, 1'b1};
       gx_nfa_ub_sat_q <= 1'b0;
       gx_nfa_ub_step_q <= {BOUND_W{1'b0}};
+      gx_nfa_ub_picks_q <= {CW{1'b0}};
       for (row = 0; row <= GX_DEPTH; row = row + 1) gx_nfa_ub_seg_q[row] <= {BOUND_W{1'b0}};
       gx_nfa_credit_q <= {CR_W{1'b0}};
       gx_nfa_credit_ret <= 1'b0;
@@ -498,8 +504,12 @@ module gx_nfa_col #(
       if (gx_stk_cm_valid) gx_nfa_cq_rd_q <= gx_nfa_cq_rd_q + 1'b1;
 
       // Follow the stack's depth and the bound on its used count
+      gx_nfa_ub_picks_q <= (gx_nfa_step_close || !gx_nfa_cmd_step) ? {CW{1'b0}} :
+          gx_nfa_ub_picks;
       if (gx_nfa_step_close) gx_nfa_ub_step_q <= {BOUND_W{1'b0}};
-      else if (gx_nfa_cmd_step && gx_nfa_col_en) gx_nfa_ub_step_q <= gx_nfa_ub_step_all;
+      else
+        gx_nfa_ub_step_q <= gx_nfa_ub_run_sum[BOUND_W] ? BOUND_MAX :
+            gx_nfa_ub_run_sum[BOUND_W-1:0];
       if (gx_nfa_cmd_end) begin
         gx_nfa_ub_depth_q <= {GX_DEPTH_W{1'b0}};
         gx_nfa_ub_used_q <= {{(BOUND_W - 1) {1'b0}}, 1'b1};

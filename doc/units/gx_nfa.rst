@@ -204,7 +204,8 @@ Resolve at the close
 ~~~~~~~~~~~~~~~~~~~~
 
 The collector keeps a bound on the stack's used count: one for the start
-state plus the targets that each open segment took before dedup, kept per
+state plus the targets that each open segment took before dedup, with the
+close cycle counted as a full operation of ``GX_SPW`` targets, kept per
 depth in flops (``GX_DEPTH + 1`` counts) and followed through every
 ``begin``, ``commit``, pop and reset that it sends. A step whose taken
 targets, added to the bound, cannot pass ACTIVE resolves in the cycle after
@@ -289,9 +290,13 @@ Memories
 The issue queues (8 states per lane), probe queues (8 items per lane), chain
 slots (4 per lane), output FIFOs (two step tags of eight groups per lane),
 offer registers (two step tags of two targets per lane),
-predicate banks (two), event queue (two), parent cache (16 words), command
-queue (eight), outcome queue (eight) and accept queue (64 in the large build,
-32 in the small) are flops.
+predicate banks (two), event queue (two), parent cache (16 words), stream
+queue (16 words in the large build, 32 in the small), verdict queue (four),
+the used-count bound (``GX_DEPTH + 1`` counts of ``GX_ACT_W + 3`` bits), command
+queue (eight), outcome queue (eight), commit note queue (eight) and accept
+queue (64 in the large build, 32 in the small) are flops. Every register of
+the unit has a reset value, so no unknown value reaches an output or a
+memory address.
 
 Table bus
 ---------
@@ -566,10 +571,12 @@ Step timer
 
 The unit has no observation registers. The bound checker
 ``dv/checkers/gx_nfa_chk.sv`` times every step from the unit's own
-handshakes: the launch, the words taken by the issue stage (the parent count),
-the first header read of the step in any lane (its start), the lanes' first
-bucket reads of each (state, symbol) key (its probes), the collector's close
-and the resolve with the commit response (its set size). It keeps the results
+handshakes: the launch, the words taken by the issue stage (the parent count,
+without the streamed duplicates that a verdict cancels), the first state of
+the step entering stage P in any lane or, for a first child, its parent's
+close if that is later (its start), the home lanes' first bucket reads of
+each (state, symbol) key (its probes), the collector's close, the resolve,
+and the commit response (its set size), which may come after the resolve. It keeps the results
 of the last resolved step in ``step_done_q``, ``step_cycles_q``,
 ``step_states_q``, ``step_probes_q``, ``step_set_q`` and ``step_doc_q`` for the
 testbenches, and counts late steps. The top-level testbench connects its

@@ -8,7 +8,7 @@ credit: mode bmc
 order: mode bmc
 cover: mode cover
 credit: depth 16
-order: depth 16
+order: depth 15
 cover: depth 16
 
 [engines]
