@@ -464,50 +464,44 @@ the project's synthesis script, the ``synth`` target's command with
 ``gx_nfa`` as the top (``$(SYNTH_CMD) large gx_nfa build/synth_nfa``). The
 script writes the worst paths of synthesis's own timing (ideal clock, wires
 by fan-out, before any repair) to ``gx_nfa_large.paths.rpt`` and its layout
-estimate to ``gx_nfa_large.estimate.rpt``.
+estimate to ``gx_nfa_large.estimate.rpt``, whose worst path
+``syn/report_synth.py`` reports.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Before the offer registers
-     - With the offer registers
-   * - Worst slack, layout estimate
-     - -751 ps
-     - +11 ps
+     - Streaming loop, first run
+     - Streaming loop, bound off the take path
+   * - Worst slack, layout estimate (``report_synth.py``)
+     - +10 ps
+     - +3 ps
+   * - Miss that synthesis's own note gives for the whole design
+     - 203 ps
+     - 92 ps
    * - Worst slack, synthesis's own figure
-     - -1,675 ps
-     - -691 ps
+     - -765 ps
+     - -1,009 ps
    * - Total negative slack, synthesis's own figure
-     - -4,869,914 ps
-     - -1,732,045 ps
+     - -2,515,772 ps
+     - -2,103,142 ps
    * - Cells, registers
-     - 264,456, 51,501
-     - 278,169, 52,075
+     - 295,516, 53,766
+     - 295,450, 53,766
 
-Before the offer registers, the worst path in both figures was the loop from
-the collector's command register through a lane's output FIFO head, the
-choice of candidates and the packing of the operation, back to the lane's
-FIFO count and the command register. The offer registers cut that loop. The
-worst paths of the layout estimate now run from a lane's FIFO read pointer
-through the group read and the choice of a refill into the offer registers.
-When ``gx_nfa_lane`` is estimated as a module of its own, its paths from
-``gx_nfa_take_step`` to the offer outputs miss their share of the cycle by
-5 ps. That share is a budget of the estimate, and the full path through
-the collector meets timing in the unit's estimate.
-
-The margin is smaller than the variation between synthesis runs. Two
-variants of the same logic (the slot reads of the refills written as
-selects, and the lane of each parent state registered with the word) missed
-the estimate by 111 ps and 171 ps, both on the issue stage's path from the
-parent word register into the lanes' issue queues. That path is the next one
-to split.
-
-Synthesis's own figure is worst on a lane's probe issue: from the chain
-slots through the FIFO credit and the choice of the probe to the address of
-the transition RAM, where one small gate drives eight macro pins before
-repair. The layout estimate, which sizes such drivers, keeps the path above
-zero, so no stage was split there.
+The two estimates disagree. The estimate report's worst paths run from the
+collector's command register through a lane's choice of a refill into the
+offer registers (+3 ps), and from a lane's bucket read data through the
+compare into the output FIFO count (+7 ps). Synthesis's note times the whole
+design with longer wires and less repair, and names the path from a lane's
+FIFO read pointer through the refill choice to the FIFO count, which misses
+by 92 ps in that figure. In the first run its worst path ran from the command
+register into the used-count bound, through the packing of the operation and
+a count of its slots. The bound now counts the take bits a cycle later and
+the close cycle as a full operation, which removed that path. The hash of the
+next parent word is on the issue stage's load path and keeps +10 ps in the
+estimate report. The FIFO read pointer path is the next one to split, for
+example by choosing the refills one cycle ahead from the FIFO's registers.
 
 Work credits
 ~~~~~~~~~~~~
