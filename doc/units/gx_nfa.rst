@@ -486,7 +486,7 @@ estimate to ``gx_nfa_large.estimate.rpt``, whose worst path
      - -2,515,772 ps
      - -2,103,142 ps
    * - Cells, registers
-     - 295,516, 53,766
+     - 295,516, 53,765
      - 295,450, 53,766
 
 The two estimates disagree. The estimate report's worst paths run from the
