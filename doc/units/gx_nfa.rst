@@ -12,14 +12,14 @@ split into four modules:
    * - Module
      - Contents
    * - ``gx_nfa``
-     - Event front, predicate banks, issue stage, parent cache, table bus and
-       idle flag
+     - Event front, predicate banks, stream queue, issue stage with the
+       bucket hash, parent cache, table bus and idle flag
    * - ``gx_nfa_lane``
      - Issue queue, header and transition banks and probe pipeline of one lane,
        with its output FIFOs and offer registers
    * - ``gx_nfa_col``
-     - Command queue, collector, operation register, outcome queue and the
-       document-end rule
+     - Command queue, collector, operation register, bound on the stack's
+       used count, outcome queue and the document-end rule
    * - ``gx_nfa_out``
      - Accept queue, repeat filter and output register
 
@@ -35,40 +35,65 @@ A step passes five parts of the unit in order.
 
 #. The front collects the ``PRED`` items of a start tag in the predicate bank
    of the next step (32 IDs and the element symbol) and launches the step at
-   its ``START``. It pushes a step command to the back and asks ``gx_stk`` for
-   the parent segment, takes it from the parent cache, or issues the start
-   state itself when the parent is depth zero.
+   its ``START``. It pushes a step command to the back and takes the parent
+   set from one of four sources: the start state itself at depth zero, the
+   parent cache, the stream queue for a first child, or a read of
+   ``gx_stk``.
 #. The issue stage takes one parent word of ``GX_SPW`` states a cycle and
    writes every state of the word into the issue queue of its lane in the same
-   cycle. A word is taken when every lane has room for its share of it.
-#. Each lane reads the state's header, builds the direct targets and probe
-   keys, hashes the keys and walks the transition buckets of its own bank.
+   cycle, with the bucket of (state, element symbol). The bucket is hashed as
+   the word enters the issue stage's register, so the issue stage itself adds
+   no logic to it. A spread state goes to every lane. A word is taken when
+   every lane has room for its share of it.
+#. Each lane reads the state's header and the bucket in the same cycle from
+   its two banks, decodes the header into the direct targets, compares the
+   bucket's entries, and queues a wildcard probe and chain continuations for
+   later cycles.
 #. The collector takes the targets of the oldest open step from the lanes'
    offer registers, up to ``GX_SPW`` a cycle, and sends them to ``gx_stk`` as
    append operations. The first carries ``begin`` and the last ``commit``.
    Targets below ``ACCEPT_COUNT`` also go to the accept queue.
-#. The outcome queue resolves each closed step in order when ``gx_stk``
-   answers its commit, returns the step's credit and raises a failure.
+#. The outcome queue resolves each closed step in order, at its close when
+   the step cannot pass ACTIVE and otherwise when ``gx_stk`` answers its
+   commit, returns the step's credit and raises a failure.
 
 Steps issue, close and resolve in order. Two steps can be open at once, one
 per predicate bank and step tag, so a step's lane work overlaps the
 collection of the step before it. A step launches when the issue stage has
-finished the previous one and at most one other step is open. A step that
-launched further ahead would only wait for the collector and carry that wait
-in its own time.
+finished the previous one and at most one other step is open.
 
 First children
 ~~~~~~~~~~~~~~
 
-A first child (a start tag whose parent is the newest segment) launches in the
-cycle after its parent's commit operation has left the collector, so its step
-holds only its own work. While it waits at the head of the event queue, the
-front already sends the read request for the parent segment, marked live.
-``gx_stk`` serves the segment from its forwarding buffer as it is appended,
-and the words wait at its output until the child launches, so the child
-issues its first state one cycle after launch. A child whose read request
-has gone out launches even if its document fails meanwhile, so that the read
-is always drained.
+A first child (a start tag whose parent is the newest segment) launches as
+soon as its tag event is at the head of the event queue and its parent has
+launched, and takes its parent's targets from the stream queue as they leave
+for ``gx_stk``. The stream queue (16 words) captures every accepted operation
+of the newest segment from its ``begin`` to its ``commit``, each word with
+its mask, dedup marks and the tag of its verdict. The ``commit`` word ends
+the child's parent set. A ``begin`` empties the queue unless the issue stage
+still streams the segment that the queue holds, so the queue holds at most
+the end of one segment and the start of the next.
+
+Unmarked targets issue at once. A marked target issues at once too, and the
+dedup verdict of its operation (``gx_stk_dv_valid``, three cycles after the
+operation was accepted) cancels a duplicate wherever it is: in the stream
+queue, in the issue stage, in a lane's issue queue or in the lane's first
+read stage. A cancelled state passes the lane's pipeline without offering a
+target. A streamed word reaches the issue stage no earlier than the cycle
+after the operation was accepted, so every state has its verdict before it
+reaches the lane's compare stage.
+
+A first child streams when the capture of its parent is whole, or when the
+parent's ``begin`` has not yet left, and no earlier child of the same parent
+took the stream (an empty first child takes it too). Otherwise it reads the
+parent as before: while the parent's commit is on its way, the front sends a
+live read request ahead of the launch, and the child launches when the commit
+has left. When the stream queue fills while a child streams, the capture
+stops. The child issues the words it has, waits until the parent's commit
+has been answered, and then reads the committed segment from ``gx_stk``,
+dropping as many states from its start as the streamed words kept after
+dedup.
 
 A document's root step waits until the back has sent the previous document's
 end, so that it does not carry that document's last pops.
@@ -92,45 +117,55 @@ Lane pipeline
      - Work
    * - Q
      - issue queue (8 states)
-     - Take every state of the word that belongs to the lane. A state that
-       finds the queue empty goes straight to H0
-   * - H0
-     - RAM address
-     - Read the state's header
-   * - H1
-     - ``gx_nfa_h1_*``
-     - Wait for the header, and hash (state, element symbol) and (state,
-       wildcard) with a CRC-32C XOR network
-   * - H2
-     - ``gx_nfa_h2_*``
-     - Decode the header into the self target (marked), the descendant and
-       both wildcard children, and the two probe flags. Queue the item unless
-       it issues from here
+     - Take every state of the word that belongs to the lane, with its
+       bucket and, for a streamed word, its verdict tag. A state that finds
+       the queue empty goes straight to P
    * - P
-     - probe queue (8), chain slots (4)
-     - Issue one probe a cycle: a chain continuation first, else the queue
-       head, else the item in H2
+     - RAM addresses
+     - Issue one read a cycle: a chain continuation first, else the head of
+       the probe queue, else the next state (its header and its bucket
+       together). The queued probes belong to older states, so a streaming
+       child's states never hold back its parent's probes
    * - R1
      - ``gx_nfa_r1_*``
-     - Wait for the bucket
+     - Wait for the reads, and hash (state, wildcard)
    * - R2
      - ``gx_nfa_r2_*``
-     - Compare the four entries in parallel (valid, state, symbol, and the
-       predicate key against NONE and all 32 satisfied IDs), flag the targets
-       below ``ACCEPT_COUNT``, push the group of twelve target slots to the
-       output FIFO of its step, and spawn a continuation on the overflow bit
+     - Decode the header into the self target (marked), the descendant and
+       both wildcard children, and discard the bucket when the header has no
+       named children or the symbol is unknown. Compare the four entries in
+       parallel (valid, state, symbol, and the predicate key against NONE and
+       all 32 satisfied IDs), flag the targets below ``ACCEPT_COUNT``, push
+       the group of twelve target slots to the output FIFO of its step, queue
+       the wildcard probe, and spawn a continuation on the overflow bit
    * - O
      - ``g_offer[*].gx_nfa_rf_*_q``
      - Hold the next two targets of each step tag for the collector, and
        refill them from the head of the step's output FIFO
 
 A chain continuation reads the next bucket of the same bank, modulo
-``GX_TBKT``, and the other probes of the lane keep flowing between its reads.
-When the 64th bucket of a walk still has its overflow bit set, the lane flags
-a table fault for the step. Each lane keeps one output FIFO of eight groups per
-step tag, and stage P issues for a step only while that FIFO and the groups
-in flight for it fit. A work counter per step tag tells the collector when the
-lane holds no more work of the step.
+``GX_TBKT``, in the cycle after its bucket showed the overflow bit, and the
+other reads of the lane keep flowing between its reads. When the 64th bucket
+of a walk still has its overflow bit set, the lane flags a table fault for
+the step. Each lane keeps one output FIFO of eight groups per step tag, and
+stage P issues for a step only while that FIFO and the groups in flight for
+it fit. A work counter per step tag tells the collector when the lane holds
+no more work of the step. A target can leave the collector four cycles after
+its parent state entered stage P.
+
+Spread states
+~~~~~~~~~~~~~
+
+A state at or above ``SPREAD_FIRST`` is a spread state. The issue stage
+compares each state of the next word with the register and sends a spread
+state to every lane. Its home lane does the header work as usual and probes
+its own bank. Every other lane probes bucket ``h`` of (state, element symbol)
+and its chain in its own bank, and the wildcard key when the element
+satisfies a predicate, because it has no header. A probe of a state that has
+no entry in a bank finds nothing there. In the small build the one lane owns
+both banks, so it queues the named and wildcard probes of the other bank
+after the header, as two more probes of the probe queue. The bound checker
+counts only the home lane's probes.
 
 Collector
 ~~~~~~~~~
@@ -164,6 +199,24 @@ holds an operation.
 
 The collector only runs while the accept queue, counted one cycle ahead, has
 room for two cycles of pushes.
+
+Resolve at the close
+~~~~~~~~~~~~~~~~~~~~
+
+The collector keeps a bound on the stack's used count: one for the start
+state plus the targets that each open segment took before dedup, with the
+close cycle counted as a full operation of ``GX_SPW`` targets, kept per
+depth in flops (``GX_DEPTH + 1`` counts) and followed through every
+``begin``, ``commit``, pop and reset that it sends. A step whose taken
+targets, added to the bound, cannot pass ACTIVE resolves in the cycle after
+its close, so a document end does not wait for the stack's commit response
+after its last step. Its commit response is dropped when it arrives. Every
+other step still resolves on its commit response, so ACTIVE overflow is
+reported exactly as before, at the ``>`` offset of the start tag whose set
+did not fit. The bound saturates instead of wrapping, and a saturated bound
+resolves no step early until the document's reset. The parameter
+``EARLY_RESOLVE`` (1 by default) turns the rule off for the proof, which
+models a stack that may overflow at any commit.
 
 Accept events and document ends
 -------------------------------
@@ -237,9 +290,13 @@ Memories
 The issue queues (8 states per lane), probe queues (8 items per lane), chain
 slots (4 per lane), output FIFOs (two step tags of eight groups per lane),
 offer registers (two step tags of two targets per lane),
-predicate banks (two), event queue (two), parent cache (16 words), command
-queue (eight), outcome queue (eight) and accept queue (64 in the large build,
-32 in the small) are flops.
+predicate banks (two), event queue (two), parent cache (16 words), stream
+queue (16 words in the large build, 32 in the small), verdict queue (four),
+the used-count bound (``GX_DEPTH + 1`` counts of ``GX_ACT_W + 3`` bits), command
+queue (eight), outcome queue (eight), commit note queue (eight) and accept
+queue (64 in the large build, 32 in the small) are flops. Every register of
+the unit has a reset value, so no unknown value reaches an output or a
+memory address.
 
 Table bus
 ---------
@@ -293,6 +350,12 @@ Interface to gx_stk
      - 1, 1, ``GX_ACT_W + 1``
      - Commit response: the set passed the active-state capacity, and the
        number of states appended
+   * - ``gx_stk_dv_valid``, ``gx_stk_dv_dup``
+     - in
+     - 1, ``GX_SPW``
+     - Dedup verdict, one per accepted operation with appends, in order,
+       three cycles after the operation was accepted. Bit ``k`` is set when
+       slot ``k`` was marked and is a duplicate
    * - ``gx_nfa_rd_req``, ``gx_nfa_rd_depth``
      - out
      - 1, ``GX_DEPTH_W``
@@ -312,7 +375,9 @@ Interface to gx_stk
      - Valid slots, states, and the segment's last word (possibly empty)
 
 A read request is a one-cycle pulse and comes only while no earlier read is
-in progress. A live request for a first child comes while its parent's last
+in progress. A child that fell back from its stream reads the committed
+parent segment without ``rd_live`` once the parent's commit response has
+arrived. A live request for a first child comes while its parent's last
 operations, up to and including the commit, may still be on their way, and
 ``gx_nfa_pw_ready`` may stay low until the child launches. ``gx_stk`` serves
 such a read from its forwarding buffer and holds the words at its output.
@@ -320,23 +385,32 @@ such a read from its forwarding buffer and holds the words at its output.
 Budgets
 -------
 
-The step bound is the parent count plus 16 cycles, from the cycle the step's
-first parent state enters a lane's header read to the cycle it resolves. A
-step with one parent state and a few targets resolves about 13 cycles after
-its first issue. A nesting level costs one step pipeline: the child launches
-one cycle after its parent's commit leaves the collector and issues one cycle
-later, and its first targets reach the collector six cycles after that.
+The step bound is the parent count plus 16 cycles. The window opens at the
+step's first parent state entering a lane's stage P, or for a first child at
+its parent's close if that comes later, and closes when the step resolves.
+A step with one parent state and a few targets resolves about 8 cycles after
+its first issue. A nesting level costs about seven cycles when the child's
+own load is small: a target leaves the collector, is accepted by ``gx_stk``
+in the next cycle, reaches the issue stage one cycle later through the stream
+queue, and the child's first targets leave the collector four cycles after
+they enter stage P.
 
 The lanes take one state a cycle each, the collector takes ``GX_SPW``
 targets a cycle and at most two from one lane, and dedup takes one marked
 target per bank a cycle. Because lane and dedup bank both follow the low
 state bits, a lane's own self-loop targets go through dedup one a cycle.
-Three cases exceed the bound:
+These cases exceed the bound:
 
-* Every further bucket of a chain adds three cycles to its step and to the
-  step behind it.
+* Every further bucket of a chain adds one read to its lane.
 * A start tag with many satisfied predicated targets on one key (a chain of
   several buckets) or more than two targets per parent state in one lane.
+  Spread states remove the chain once the image places their keys over the
+  banks.
+* A step whose first state issues while an unrelated step with a large fan-out
+  is still being collected waits for that step in the collector.
+* A streaming child passes every streamed duplicate through its lanes before
+  the verdict cancels it there, so a parent set with many duplicates costs
+  the child more lane cycles than its parent count.
 * The collector waits while the accept queue lacks room, so a step is late
   when ``gx_res`` falls behind the accept events of a document.
 
@@ -345,58 +419,42 @@ Figures on the payment corpus
 
 ``make test TEST_ONLY=top_payment`` runs the corpus in both builds with no
 output backpressure and the input always valid. The figures below are from
-that target with ``GX_CREDITS`` at 8 and a ``gx_res`` that takes one accept
-event a cycle. The columns "before" give the same run without the offer
-registers.
+that target with ``GX_CREDITS`` at 5 and the lexer and end path of this
+revision, which take about 40 cycles from the last beat to the header with
+the step engine idle.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Large
-     - Large, before
      - Small
-     - Small, before
      - Target
    * - Throughput, bytes a cycle
-     - 2.493
-     - 2.497
-     - 1.000
+     - 2.587
      - 1.000
      - 2.5 large, 0.9 small
    * - Worst result header after the last beat, cycles
-     - 117
-     - 126
-     - 49
-     - 49
+     - 81
+     - 48
      - 48
    * - Documents with the header over 48 cycles
-     - 94 of 96
-     - 94 of 96
-     - 2 of 96
-     - 2 of 96
+     - 24 of 96
+     - none of 96
      - none
    * - Steps past parent count plus 16
-     - 25 of 12,918, worst by 26 cycles
-     - 33 of 12,918, worst by 35 cycles
-     - none of 13,221, worst slack 2 cycles
-     - none of 13,221, worst slack 3 cycles
+     - 22 of 12,918, worst by 37 cycles
+     - none of 13,221, worst slack 8 cycles
      - none
 
-The offer registers add one cycle between a lane's last group of a step and
-the step's close, which costs the large build 375 cycles over the corpus
-(0.18%). Their refills avoid a held offer's dedup bank, which the collector
-did not do before, and this shortens the late steps. Both builds miss their
-latency target and the large build its throughput target.
-
-Before the offer registers, the step engine was busy in almost every cycle
-of the large build: the collector took targets in about 70% of the cycles
-(five a cycle on average), waited for the lanes in 16%, sent pops in 6% and
-waited for a first child's launch in 6%. These shares were not measured
-again. The lanes are loaded unevenly (the busiest lane holds 0.18 of a
-step's states on average against an even 0.125), and a lane's own self-loop
-targets pass dedup one a cycle, because lane and dedup bank follow the same
-low state bits.
+In the large build 60 of the 96 headers come 40 to 47 cycles after the last
+beat, 26 come 48 to 55 cycles after it and 10 later, so most of the latency
+is the end path. The late steps of the large build are siblings that issue
+behind an unrelated step of 68 to 81 parent states whose targets still fill
+the collector, and the streaming children of such siblings. A step that holds
+its launch until the other open step's states have passed the lanes did not
+shorten them (98 instead of 101 cycles for the worst) and cost throughput
+(2.492 bytes a cycle), so it was not kept.
 
 Timing
 ~~~~~~
@@ -406,57 +464,55 @@ the project's synthesis script, the ``synth`` target's command with
 ``gx_nfa`` as the top (``$(SYNTH_CMD) large gx_nfa build/synth_nfa``). The
 script writes the worst paths of synthesis's own timing (ideal clock, wires
 by fan-out, before any repair) to ``gx_nfa_large.paths.rpt`` and its layout
-estimate to ``gx_nfa_large.estimate.rpt``.
+estimate to ``gx_nfa_large.estimate.rpt``, whose worst path
+``syn/report_synth.py`` reports.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Before the offer registers
-     - With the offer registers
-   * - Worst slack, layout estimate
-     - -751 ps
-     - +11 ps
+     - Streaming loop, first run
+     - Streaming loop, bound off the take path
+   * - Worst slack, layout estimate (``report_synth.py``)
+     - +10 ps
+     - +3 ps
+   * - Miss that synthesis's own note gives for the whole design
+     - 203 ps
+     - 92 ps
    * - Worst slack, synthesis's own figure
-     - -1,675 ps
-     - -691 ps
+     - -765 ps
+     - -1,009 ps
    * - Total negative slack, synthesis's own figure
-     - -4,869,914 ps
-     - -1,732,045 ps
+     - -2,515,772 ps
+     - -2,103,142 ps
    * - Cells, registers
-     - 264,456, 51,501
-     - 278,169, 52,075
+     - 295,516, 53,765
+     - 295,450, 53,766
 
-Before the offer registers, the worst path in both figures was the loop from
-the collector's command register through a lane's output FIFO head, the
-choice of candidates and the packing of the operation, back to the lane's
-FIFO count and the command register. The offer registers cut that loop. The
-worst paths of the layout estimate now run from a lane's FIFO read pointer
-through the group read and the choice of a refill into the offer registers.
-When ``gx_nfa_lane`` is estimated as a module of its own, its paths from
-``gx_nfa_take_step`` to the offer outputs miss their share of the cycle by
-5 ps. That share is a budget of the estimate, and the full path through
-the collector meets timing in the unit's estimate.
-
-The margin is smaller than the variation between synthesis runs. Two
-variants of the same logic (the slot reads of the refills written as
-selects, and the lane of each parent state registered with the word) missed
-the estimate by 111 ps and 171 ps, both on the issue stage's path from the
-parent word register into the lanes' issue queues. That path is the next one
-to split.
-
-Synthesis's own figure is worst on a lane's probe issue: from the chain
-slots through the FIFO credit and the choice of the probe to the address of
-the transition RAM, where one small gate drives eight macro pins before
-repair. The layout estimate, which sizes such drivers, keeps the path above
-zero, so no stage was split there.
+The two estimates disagree. The estimate report's worst paths run from the
+collector's command register through a lane's choice of a refill into the
+offer registers (+3 ps), and from a lane's bucket read data through the
+compare into the output FIFO count (+7 ps). Synthesis's note times the whole
+design with longer wires and less repair, and names the path from a lane's
+FIFO read pointer through the refill choice to the FIFO count, which misses
+by 92 ps in that figure. In the first run its worst path ran from the command
+register into the used-count bound, through the packing of the operation and
+a count of its slots. The bound now counts the take bits a cycle later and
+the close cycle as a full operation, which removed that path. The hash of the
+next parent word is on the issue stage's load path and keeps +10 ps in the
+estimate report. The FIFO read pointer path is the next one to split, for
+example by choosing the refills one cycle ahead from the FIFO's registers.
 
 Work credits
 ~~~~~~~~~~~~
 
 The credits bound the start tags between ``gx_lex`` and a resolved step, and
-so the backlog at a document's last byte. They were sized with
-``top_payment_large`` and a ``gx_res`` that takes one event a cycle:
+so the backlog at a document's last byte. A start tag holds one credit from
+the lexer's scan until its step resolves or the front drops it, and the unit
+returns each credit with one ``gx_nfa_credit_ret`` pulse. With the lexer of
+this revision, which advances a group only while two credits are free, ``C``
+credits admit ``C - 1`` start tags. They were sized with
+``make test TEST_ONLY=top_payment_large``:
 
 .. list-table::
    :header-rows: 1
@@ -465,34 +521,36 @@ so the backlog at a document's last byte. They were sized with
      - Bytes a cycle
      - Headers over 48 cycles
      - Worst header
-   * - 3
-     - 1.28
-     - 12
-     - 53
    * - 4
-     - 1.86
-     - 12
-     - 53
+     - 2.067
+     - 13
+     - 54
    * - 5
-     - 2.27
-     - 32
-     - 71
+     - 2.587
+     - 24
+     - 81
    * - 6
-     - 2.42
-     - 76
-     - 94
+     - 2.881
+     - 46
+     - 99
    * - 8
-     - 2.50
-     - 94
-     - 126
+     - 3.077
+     - 89
+     - 121
 
-The rows for 3 and 5 credits were measured one revision earlier, with four
-steps open at once, where the rows for 4, 6 and 8 gave the same figures as
-now.
-No value meets both targets, because the step engine runs the corpus at
-nearly its full rate and each start tag holds its credit from the lexer to
-its resolve. ``GX_CREDITS`` stays at 8, which keeps the throughput, and the
-latency target is missed.
+The rows for 4, 6 and 8 were measured before the probe queue took priority
+over the next state in a lane, which moved the row for 5 from 2.566 to 2.587
+bytes a cycle with the same latency. A start tag of the corpus brings 41
+bytes on average, so 2.5 bytes a cycle allows 16.4 cycles a step. With four
+start tags admitted, a step of the engine takes about 16 cycles with the
+loop busy, and the backlog at the last byte is at most four steps, most of
+them nested levels of about seven cycles each. ``GX_CREDITS`` is 5, the
+smallest count that keeps the throughput target. The headers over 48 cycles
+are then set by the end path outside this unit (about 40 cycles with the
+engine idle against the 24 of its budget), and with that budget the worst
+header of the table would come about 16 cycles earlier. When the lexer
+admits as many start tags as credits, the same backlog needs one credit
+less, and the count should be measured again.
 
 Idle flag
 ---------
@@ -507,10 +565,12 @@ Step timer
 
 The unit has no observation registers. The bound checker
 ``dv/checkers/gx_nfa_chk.sv`` times every step from the unit's own
-handshakes: the launch, the words taken by the issue stage (the parent count),
-the first header read of the step in any lane (its start), the lanes' first
-bucket reads of each (state, symbol) key (its probes), the collector's close
-and the resolve with the commit response (its set size). It keeps the results
+handshakes: the launch, the words taken by the issue stage (the parent count,
+without the streamed duplicates that a verdict cancels), the first state of
+the step entering stage P in any lane or, for a first child, its parent's
+close if that is later (its start), the home lanes' first bucket reads of
+each (state, symbol) key (its probes), the collector's close, the resolve,
+and the commit response (its set size), which may come after the resolve. It keeps the results
 of the last resolved step in ``step_done_q``, ``step_cycles_q``,
 ``step_states_q``, ``step_probes_q``, ``step_set_q`` and ``step_doc_q`` for the
 testbenches, and counts late steps. The top-level testbench connects its
@@ -534,11 +594,21 @@ check for steps in flight during a chain walk or a generation hold of
 it runs a tree whose last level has 81 states (64 in the small build) spread
 evenly over the lanes, the same tree with every state of the last level in
 lane 0, a table fault in one lane among overlapping steps, and an ACTIVE
-overflow with sibling steps in flight around it.
+overflow with sibling steps in flight around it. The streaming cases are an
+ACTIVE limit reached exactly and passed by one in a parent whose first
+child streams, a table fault in a parent whose child streams, a document
+end and an upstream exception while a child streams, an empty first child
+followed by its siblings, a spread state with 32 predicated keys over the
+banks, and a parent set of 512 states that overflows the
+stream queue and sends its child back to the stack. The descendant and copy
+cases stream marked duplicates that the verdict cancels in the lanes. The
+test prints how many children streamed, fell back to the stack and had
+duplicates cancelled, and fails when any of the three is zero.
 
 The checker holds the handshake, queue, lane queue, credit and idle
 assertions, and checks that each accepting state is sent once per document,
 that nothing but ``DOC_END`` follows an exception, that an operation carries
 at most one marked state per dedup bank, that the collector takes only
 offered targets and closes a step with no offer of it left, and that a first
-child launches only after its parent's commit has left.
+child that reads its parent from the stack launches only after its parent's
+commit has left.

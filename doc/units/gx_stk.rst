@@ -193,6 +193,18 @@ After reset every bank writes its words invalid, one a cycle, and
 ``gx_stk_ready`` rises after ``GX_STATES / GX_DBANKS / 4`` cycles: 512 in the
 large build and 256 in the small one.
 
+Dedup verdict
+~~~~~~~~~~~~~
+
+Every accepted operation that carries appends gets exactly one verdict on
+``gx_stk_dv_valid`` and ``gx_stk_dv_dup``, in operation order,
+``DV_LATENCY`` (three) cycles after the cycle in which it was accepted. Bit
+``k`` of ``gx_stk_dv_dup`` is set when slot ``k`` was marked and found to be
+a duplicate in S2. Both outputs are registers, and ``gx_stk_dv_dup`` is zero
+while ``gx_stk_dv_valid`` is low. An operation without appends gets no
+verdict. ``gx_nfa`` uses the verdict to cancel a streamed duplicate in a
+first child's lanes.
+
 Forwarding buffer
 -----------------
 
