@@ -509,10 +509,12 @@ Work credits
 The credits bound the start tags between ``gx_lex`` and a resolved step, and
 so the backlog at a document's last byte. A start tag holds one credit from
 the lexer's scan until its step resolves or the front drops it, and the unit
-returns each credit with one ``gx_nfa_credit_ret`` pulse. With the lexer of
-this revision, which advances a group only while two credits are free, ``C``
-credits admit ``C - 1`` start tags. They were sized with
-``make test TEST_ONLY=top_payment_large``:
+returns each credit with one ``gx_nfa_credit_ret`` pulse. The lexer holds a
+group only while its start tags outnumber the free credits, so ``C`` credits
+admit ``C`` start tags. The count was chosen with
+``make test TEST_ONLY='top_payment_large|top_latency_cases_large'`` on the
+whole block with the short end path, each row in a copy with ``GX_CREDITS``
+changed:
 
 .. list-table::
    :header-rows: 1
@@ -521,36 +523,32 @@ credits admit ``C - 1`` start tags. They were sized with
      - Bytes a cycle
      - Headers over 48 cycles
      - Worst header
+     - Late steps
+   * - 3
+     - 2.718
+     - 3
+     - 82
+     - 36
    * - 4
-     - 2.067
-     - 13
-     - 54
+     - 3.022
+     - 9
+     - 98
+     - 37
    * - 5
-     - 2.587
-     - 24
-     - 81
-   * - 6
-     - 2.881
-     - 46
-     - 99
-   * - 8
-     - 3.077
-     - 89
-     - 121
+     - 3.130
+     - 43
+     - 107
+     - 37
 
-The rows for 4, 6 and 8 were measured before the probe queue took priority
-over the next state in a lane, which moved the row for 5 from 2.566 to 2.587
-bytes a cycle with the same latency. A start tag of the corpus brings 41
-bytes on average, so 2.5 bytes a cycle allows 16.4 cycles a step. With four
-start tags admitted, a step of the engine takes about 16 cycles with the
-loop busy, and the backlog at the last byte is at most four steps, most of
-them nested levels of about seven cycles each. ``GX_CREDITS`` is 5, the
-smallest count that keeps the throughput target. The headers over 48 cycles
-are then set by the end path outside this unit (about 40 cycles with the
-engine idle against the 24 of its budget), and with that budget the worst
-header of the table would come about 16 cycles earlier. When the lexer
-admits as many start tags as credits, the same backlog needs one credit
-less, and the count should be measured again.
+A start tag of the corpus brings 41 bytes on average, so 2.5 bytes a cycle
+allows 16.4 cycles a step. Three admitted start tags give the engine about 3
+x 16.4 = 49 cycles of work in flight at the corpus rate, which still keeps it
+busy, and the backlog at the last byte is at most three steps, most of them
+nested levels of about seven cycles each, on top of the end path of about 26
+cycles. ``GX_CREDITS`` is 3, the count that keeps the throughput target with
+the fewest late headers. A document whose last steps are long (document 82 of
+the corpus, 82 cycles) and the review's backlog ending still miss the
+latency target.
 
 Idle flag
 ---------

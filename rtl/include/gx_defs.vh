@@ -6,7 +6,7 @@ localparam GX_ATTR_MAX     = 32;
 localparam GX_PVAL_MAX     = 32;
 localparam GX_CHAIN_LIMIT  = 64;
 localparam GX_GEN_W        = 15;
-localparam GX_CREDITS      = 5;
+localparam GX_CREDITS      = 3;
 localparam GX_SEQ_W        = 16;
 localparam GX_CNT_W        = 13;
 
