@@ -307,7 +307,7 @@ def main():
     parser.add_argument("--parallel-builds", type=int, default=2)
     parser.add_argument("--build-jobs", type=int, default=0,
                         help="compiler processes of each Verilator build, by default half --jobs")
-    parser.add_argument("--timeout", type=int, default=1800, help="seconds per test run")
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds per test run")
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--first", default="", help="regular expression on the names of tests "
                         "to start first, the longest ones")

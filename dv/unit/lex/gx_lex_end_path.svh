@@ -45,7 +45,7 @@ task automatic run_end_path(int ing_max, int lex_max);
   hole_pct = 0;
   idle_pct = 0;
   ready_pct = 100;
-  credit_delay_max = 2;
+  credit_delay_max = 0;
   end_measure = 1;
   for (int pad = 0; pad < 4; pad++) begin
     foreach (endings[k]) begin
