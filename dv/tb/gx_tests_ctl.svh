@@ -541,6 +541,7 @@ class gx_tests_ctl;
       env.write_reg(GX_REG_START_STATE, env.compiler.start_state, GX_RESP_OKAY, "START_STATE");
     end
     env.write_reg(GX_REG_ACCEPT_COUNT, env.compiler.accept_count, GX_RESP_OKAY, "ACCEPT_COUNT");
+    env.write_reg(GX_REG_SPREAD_FIRST, env.compiler.spread_first, GX_RESP_OKAY, "SPREAD_FIRST");
   endtask
 
   // Offer a write and a read of TBL_ADDR and a document in the first cycle after the release
@@ -943,7 +944,6 @@ class gx_tests_ctl;
     int counters[$];
     int unused[$] = '{
         'h00C,
-        'h054,
         'h058,
         'h07C,
         'h08C,
