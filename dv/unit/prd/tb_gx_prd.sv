@@ -438,6 +438,9 @@ module tb_gx_prd;
     if (rst_n && gx_sym_tok_valid && !gx_prd_tok_ready) tok_stalls++;
   end
 
+  int passed;
+  int failed;
+
   `include "gx_prd_end_path.svh"
 
   // Drive tokens as the resolver would
@@ -565,8 +568,6 @@ module tb_gx_prd;
 
   // Cases
 
-  int passed;
-  int failed;
 
   // End a run that stops making progress: no token, tag event or table ack for a long time,
   // which is past the stall limit of a single case

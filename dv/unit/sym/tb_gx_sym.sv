@@ -1033,6 +1033,9 @@ module tb_gx_sym;
     settle_and_compare("exceptions pass, drop until DOC_END, credits of dropped start tags");
   endtask
 
+  int unsigned etags_checked = 0;
+  int unsigned etags_probed = 0;
+
   // Random documents with known, unknown and colliding names and random faults
   task automatic random_docs(int docs, string what);
     int unsigned checked = etags_checked;
@@ -1177,8 +1180,6 @@ module tb_gx_sym;
 
 
   // Count the end tags that the check stage takes, by route
-  int unsigned etags_checked = 0;
-  int unsigned etags_probed = 0;
   always @(posedge clk) begin
     if (rst_n && u_dut.u_gx_sym_check.gx_sym_fire && !u_dut.u_gx_sym_check.gx_sym_skip &&
         u_dut.u_gx_sym_check.gx_sym_ev_etag) begin
