@@ -225,7 +225,10 @@ def main():
                for r in active if r["test"] not in tests}
 
     # Rule faults run against a listed test, so that only the known-failure rule can save them
-    rules = [r for r in rule_rows if re.search(args.only, r["id"])]
+    # A rule row whose line is gone stays in its table as retired, and a later row replaces it
+    rules = [r for r in rule_rows if re.search(args.only, r["id"]) and r["result"] not in table.RETIRED]
+    if not any(r["result"] not in table.RETIRED for r in rule_rows):
+        sys.exit(f"mutants: {os.path.relpath(args.rule_table)} has no live row")
     rule_ids = {r["id"] for r in rules}
     for row in rules:
         if row["test"] not in tests or row["test"] not in known:
