@@ -582,11 +582,11 @@ module gx_lex_tok #(
       gx_lex_tok_event <= GX_EV_NONE;
     end else begin
       if (gx_lex_tok_out_free) gx_lex_tok_valid <= (|gx_lex_tok_pend_q) || gx_lex_tok_direct;
-      if (gx_lex_tok_direct) begin
-        gx_lex_tok_event <= gx_lex_tok_lead_kept ? gx_lex_tok_event_s6[4*gx_lex_tok_lead+:4] :
-                            GX_EV_DOC_END;
-      end else if (gx_lex_tok_drain) begin
-        if (gx_lex_tok_pick[SLOT_EXC]) begin
+      if (gx_lex_tok_direct || gx_lex_tok_drain) begin
+        if (gx_lex_tok_direct) begin
+          gx_lex_tok_event <= gx_lex_tok_lead_kept ? gx_lex_tok_event_s6[4*gx_lex_tok_lead+:4] :
+                              GX_EV_DOC_END;
+        end else if (gx_lex_tok_pick[SLOT_EXC]) begin
           gx_lex_tok_event <= GX_EV_EXC;
         end else if (gx_lex_tok_pick[SLOT_END]) begin
           gx_lex_tok_event <= GX_EV_DOC_END;
@@ -598,6 +598,7 @@ module gx_lex_tok #(
   end
 
   always @(posedge clk) begin
+    if (gx_lex_tok_open || gx_lex_tok_drain) begin
     if (gx_lex_tok_open) begin
       if (gx_lex_tok_failed_q || !gx_lex_tok_lead_any) begin
         gx_lex_tok_data    <= {8 * GX_W{1'b0}};
@@ -614,7 +615,7 @@ module gx_lex_tok #(
       end
       gx_lex_tok_status <= GX_ST_OK;
       gx_lex_tok_code   <= 4'd0;
-    end else if (gx_lex_tok_drain) begin
+    end else begin
       if (gx_lex_tok_pick[SLOT_EXC] || gx_lex_tok_pick[SLOT_END]) begin
         gx_lex_tok_data <= {8 * GX_W{1'b0}};
         gx_lex_tok_nbytes <= 3'd0;
@@ -630,6 +631,7 @@ module gx_lex_tok #(
       end
       gx_lex_tok_status <= gx_lex_tok_pick[SLOT_EXC] ? gx_lex_tok_buf_exc_status_q : GX_ST_OK;
       gx_lex_tok_code   <= gx_lex_tok_pick[SLOT_EXC] ? gx_lex_tok_buf_exc_code_q : 4'd0;
+    end
     end
   end
 

@@ -467,22 +467,7 @@ module gx_nfa_lane (
       {{(GX_TBUCKET_W - GX_HDR_W) {1'b0}}, gx_nfa_lt_hdr};
 
   // Hash the wildcard key of a state while its header is read
-  function [GX_TBKT_W-1:0] gx_nfa_bucket_of;
-    input [15:0] state;
-    input [15:0] symbol;
-    reg [31:0] crc;
-    reg [31:0] data;
-    integer n;
-    begin
-      crc  = 32'hFFFF_FFFF;
-      data = {symbol, state};
-      for (n = 0; n < 32; n = n + 1) begin
-        crc = (crc[0] ^ data[n]) ? ((crc >> 1) ^ 32'h82F6_3B78) : (crc >> 1);
-      end
-      crc = ~crc;
-      gx_nfa_bucket_of = crc[GX_TBKT_W-1:0];
-    end
-  endfunction
+  `include "gx_nfa_hash.vh"
 
   // Probe pipeline registers
   reg gx_nfa_r1_wild, gx_nfa_r2_wild;

@@ -30,6 +30,7 @@ order: chformal -remove c:u_gx_nfa_props.credits_owed c:u_gx_nfa_props.credits_b
 ../../rtl/include/gx_params_small.vh
 ../../rtl/include/gx_params_large.vh
 ../../rtl/include/gx_defs.vh
+../../rtl/include/gx_nfa_hash.vh
 ../../rtl/gx_nfa_lane.v
 ../../rtl/gx_nfa_out.v
 ../../rtl/gx_nfa_col.v

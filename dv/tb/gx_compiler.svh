@@ -503,7 +503,13 @@ class gx_compiler extends gx_active_counter;
   // Children of a node by name test
   function void index_children(gx_trie_node n);
     n.named_children.delete();
-    foreach (n.children[key]) n.named_children[n.children[key].test].push_back(n.children[key]);
+    foreach (n.children[key]) begin
+      gx_trie_node child = n.children[key];
+      gx_trie_node group[$];
+      if (n.named_children.exists(child.test)) group = n.named_children[child.test];
+      group.push_back(child);
+      n.named_children[child.test] = group;
+    end
   endfunction
 
   function void add_coactive(gx_trie_node n, ref bit seen[int], ref gx_trie_node next[$]);
