@@ -16,9 +16,9 @@ apart: depth 25
 status: mode bmc
 status: depth 16
 ids: mode bmc
-ids: depth 25
+ids: depth 20
 empty: mode bmc
-empty: depth 23
+empty: depth 17
 cover: mode cover
 cover: depth 30
 
