@@ -221,8 +221,8 @@ target.
        ``r20_typed_reference_ending``, both endings at the end of a credit
        transfer, header within 48 cycles), ``top_stream_*`` for the streaming
        child under overflow, table faults, violations, document ends, reset,
-       empty parents, the depth limit and a parent of 258 states. Missed at
-       69 and 71 cycles (known issue)
+       empty parents, the depth limit and a parent of 258 states. Met at 39
+       and 29 cycles
    * - R21
      - Any document with the engine idle took about 40 cycles from the last
        beat to the header in both builds, and the budget named no cuts
@@ -233,7 +233,8 @@ target.
        store. The budget is 24 cycles (large) and 30 (small)
      - ``top_latency_cases_large`` and ``top_latency_cases_small`` (cases
        ``r21_end_path_large`` and ``r21_end_path_small``, with the limits of
-       24 and 30 cycles). Missed at 46 and 45 cycles (known issue)
+       24 and 30 cycles). The small build meets it at 26 cycles, and the
+       large build misses it at 27 (known issue)
    * - R22
      - One parent state with 32 satisfied predicates yields 65 targets from
        one chain of buckets in one lane, because a bucket's overflow bit is
@@ -246,9 +247,9 @@ target.
        from ``SPREAD_FIRST``)
      - ``top_loop_review_*`` (the root step of ``/r[@aj='1']//c`` and
        ``/*[@aj='1']/c`` for 32 values of j, with the step check), buckets
-       per probe of ``top_payment_*``. Missed at 43 cycles in both builds
-       with the keys in one bank (``GX_SPREAD_KEYS=0``), because the step
-       unit does not yet probe a spread state in every bank (known issue)
+       per probe of ``top_payment_*``. Met at 13 cycles in the large build.
+       The small build, whose collector takes two targets a cycle, takes 38
+       cycles (known issue)
    * - R23
      - Queries ``/r/a/x[@pi='1']`` and ``/r/a//x[@pi='1']`` for i from 1 to
        32, and ``/r/s``, over ``<r><a><x p1='1' ... p32='1'/></a><s/></r>``.
@@ -256,11 +257,12 @@ target.
        collector behind x for 35 to 40 cycles
      - medium
      - x's keys are spread over the banks so its targets leave at the
-       collector's full width, and a step that follows an unrelated step may
-       hold its issue until that step's offers will drain
+       collector's full width. Holding the issue of a step that follows an
+       unrelated step was tried and removed, because it did not shorten the
+       late steps and cost throughput
      - ``top_loop_review_*`` (this case, with the step check on x and s).
-       With the keys in one bank x takes 39 cycles and s 36 in the large
-       build, and 45 and 43 in the small build (known issue)
+       x takes 25 cycles and s 22 in the large build, and 43 and 41 in the
+       small build, against 17 (known issue)
    * - R24
      - Hashing (state, symbol) in the issue stage lands on the path that
        already failed by 111 to 171 ps in trials, and a same-state compare
