@@ -4,7 +4,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 22
 cover: mode cover
 cover: depth 24
 cover: vcd off
