@@ -294,6 +294,7 @@ module gx_sym_chk (
 
   // Check that a decided end tag meets the level the collector compared it against
   int unsigned front_levels[$];
+  int unsigned front_level_popped;
   always @(posedge clk) begin
     if (!rst_n) begin
       front_levels.delete();
@@ -302,10 +303,10 @@ module gx_sym_chk (
         if (front_levels.size() == 0) begin
           $error("gx_sym_chk: decided end tag at the check stage without a decision");
         end else begin
-          int unsigned level = front_levels.pop_front();
-          if (!gx_sym_check_skip && level != gx_sym_depth_q)
-            $error("gx_sym_chk: end tag decided against level %0d reached depth %0d", level,
-                   gx_sym_depth_q);
+          front_level_popped = front_levels.pop_front();
+          if (!gx_sym_check_skip && front_level_popped != gx_sym_depth_q)
+            $error("gx_sym_chk: end tag decided against level %0d reached depth %0d",
+                   front_level_popped, gx_sym_depth_q);
         end
       end
       if (gx_sym_dq_push && gx_sym_front_chk) front_levels.push_back(gx_sym_front_level);

@@ -1,5 +1,6 @@
 // Run the simulator from the repository root with -f dv/unit/res/res.f +define+GX_BUILD_LARGE (or GX_BUILD_SMALL), top tb_res and any seed
 +incdir+rtl/include
++incdir+dv/unit/res
 rtl/ram/gx_ram_1rw.v
 rtl/ram/gx_ram_1r1w.v
 -f rtl/ram/models.f
