@@ -1,0 +1,918 @@
+// End path stress test
+
+// One drawn document with the places of its end tags and of the constructs it can end after
+class gx_end_doc;
+  gx_bytes_t bytes;
+  int etag_lt[$];
+  int name_lo[$];
+  int name_hi[$];
+  int etag_gt[$];
+  int etag_level[$];
+  string etag_name[$];
+  int cut_at[$];
+  string cut_kind[$];
+  int root_end;
+  int depth;
+
+  // First byte of the run of end tags that closes the document
+  function int tail_start();
+    int k = etag_lt.size() - 1;
+    if (k < 0) return root_end > 2 ? root_end - 2 : 0;
+    while (k > 0) begin
+      bit blank = 1;
+      for (int i = etag_gt[k-1] + 1; i < etag_lt[k]; i++)
+        if (!gx_doc_scan::is_space(bytes[i])) blank = 0;
+      if (!blank) break;
+      k--;
+    end
+    return etag_lt[k];
+  endfunction
+endclass
+
+class gx_probe_end_tests;
+  gx_env env;
+  gx_rng rng;
+  int unsigned seed;
+
+  // Names of the query set, their near neighbours in it, and names that it never holds
+  string known_names[$];
+  string unknown_names[$];
+  string short_names[$];
+  string near_last[string];
+  string near_middle[string];
+  string near_longer[string];
+  string near_shorter[string];
+  bit name_used[string];
+  gx_query queries[$];
+  gx_query named_queries[$];
+
+  // Document being drawn
+  gx_end_doc cur;
+  int elems_left;
+
+  // Figures
+  int drawn[string];
+  int reached[string];
+  int sent;
+  int dump_file;
+  int resets;
+  int resets_before_result;
+
+  string start_chars = "ABCDEFGHIJKLMNOPQRSTUVWXYZabcdefghijklmnopqrstuvwxyz_:";
+  string rest_chars = "ABCDEFGHIJKLMNOPQRSTUVWXYZabcdefghijklmnopqrstuvwxyz_:0123456789.-";
+  int name_lengths[10] = '{1, 8, 9, 16, 17, 32, 33, 64, 254, 255};
+
+  function new(gx_env env, int unsigned seed);
+    this.env = env;
+    this.seed = seed;
+    rng = new(seed ^ 32'h5EED_E7D0);
+  endfunction
+
+  static task start(gx_env env, string name);
+    int unsigned seed = 1;
+    gx_probe_end_tests tests;
+    void'($value$plusargs("GX_SEED=%d", seed));
+    tests = new(env, seed);
+    tests.run(name);
+  endtask
+
+  function int arg(string name, int default_value);
+    int value;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    return default_value;
+  endfunction
+
+  function void fail(string text);
+    env.scoreboard.note_failure(text);
+  endfunction
+
+  function void count(string key);
+    if (!drawn.exists(key)) drawn[key] = 0;
+    drawn[key]++;
+  endfunction
+
+  task run(string name);
+    int pairs = arg("GX_DOCS", 400);
+    int sweeps = arg("GX_SWEEPS", 20);
+    int reset_count = arg("GX_RESETS", 12);
+    string dump_name;
+    if (name != "stress_end") begin
+      fail($sformatf("no end path test named %s", name));
+      return;
+    end
+    if ($value$plusargs("GX_END_DUMP=%s", dump_name)) begin
+      dump_file = $fopen(dump_name, "w");
+      if (dump_file == 0) $fatal(1, "cannot write %s", dump_name);
+    end
+    make_names();
+    make_queries(1, queries);
+    make_queries(0, named_queries);
+    load(queries);
+
+    // Send pairs with holes, empty beats, pauses and output backpressure
+    env.driver.set_stimulus(35, 10, 8, 20);
+    env.monitor.backpressure_percent = 25;
+    random_pairs(pairs, "holes");
+
+    // Send pairs back to back, with no idle cycle and no backpressure, on named steps alone
+    load(named_queries);
+    env.driver.set_stimulus(0, 0, 0, 0);
+    env.monitor.backpressure_percent = 0;
+    random_pairs(pairs, "back to back");
+
+    // Hold the output back most of the time, so that document ends queue behind results
+    env.monitor.backpressure_percent = 85;
+    random_pairs(pairs / 4, "output held");
+
+    // Cut short documents at every byte of their closing tags
+    tlast_sweeps(sweeps);
+
+    // Reset while closing tags and document ends are in flight
+    load(queries);
+    for (int i = 0; i < reset_count; i++) reset_in_end(i);
+
+    report();
+    if (dump_file != 0) $fclose(dump_file);
+  endtask
+
+  // Name pools
+
+  function string random_name(int length, bit multibyte);
+    string s;
+    do begin
+      s = string'(start_chars[rng.below(start_chars.len())]);
+      while (s.len() < length) begin
+        if (multibyte && length - s.len() >= 2 && rng.chance(20)) s = {s, "\303\251"};
+        else s = {s, string'(rest_chars[rng.below(rest_chars.len())])};
+      end
+    end while (name_used.exists(s));
+    name_used[s] = 1;
+    return s;
+  endfunction
+
+  // A copy of s with byte i replaced by a different name byte. A byte of a two-byte character
+  // is replaced by another lead or continuation byte, so that the name stays valid UTF-8.
+  function string change_byte(string s, int i);
+    string chars = i == 0 ? start_chars : rest_chars;
+    byte unsigned b;
+    string t = "";
+    if (s[i] >= 8'hC0) do b = 8'(rng.between('hC2, 'hDF)); while (b == s[i]);
+    else if (s[i] >= 8'h80) do b = 8'(rng.between('h80, 'hBF)); while (b == s[i]);
+    else do b = chars[rng.below(chars.len())]; while (b == s[i]);
+    for (int k = 0; k < s.len(); k++) t = {t, k == i ? string'(b) : string'(s[k])};
+    return t;
+  endfunction
+
+  // Whether a name ends on a whole character
+  function bit whole_characters(string s);
+    return s.len() > 0 && s[s.len()-1] < 8'hC0;
+  endfunction
+
+  // A middle byte, often at either side of an eight-byte word boundary
+  function int middle_index(int length);
+    if (length <= 2) return 0;
+    if (length > 9 && rng.chance(50)) begin
+      int word = rng.between(1, (length - 2) / 8);
+      int i = 8 * word - 1 + rng.below(2);
+      if (i >= 1 && i <= length - 2) return i;
+    end
+    return rng.between(1, length - 2);
+  endfunction
+
+  function void add_known(string s);
+    name_used[s] = 1;
+    if (!is_known(s)) known_names.push_back(s);
+  endfunction
+
+  function void make_names();
+    foreach (name_lengths[l]) begin
+      int length = name_lengths[l];
+      for (int copy = 0; copy < 2; copy++) begin
+        string base = random_name(length, copy == 1 && length >= 4);
+        string last = change_byte(base, length - 1);
+        add_known(base);
+        if (!name_used.exists(last)) begin
+          add_known(last);
+          near_last[base] = last;
+          near_last[last] = base;
+        end
+        if (length > 2) begin
+          string middle = change_byte(base, middle_index(length));
+          if (!name_used.exists(middle)) begin
+            add_known(middle);
+            near_middle[base] = middle;
+            near_middle[middle] = base;
+          end
+        end
+        if (length < 255) begin
+          string longer = {base, string'(rest_chars[rng.below(rest_chars.len())])};
+          if (!name_used.exists(longer)) begin
+            add_known(longer);
+            near_longer[base] = longer;
+            near_shorter[longer] = base;
+          end
+        end
+        if (length > 1) begin
+          string shorter = base.substr(0, length - 2);
+          if (!name_used.exists(shorter) && whole_characters(shorter)) begin
+            add_known(shorter);
+            near_shorter[base] = shorter;
+            near_longer[shorter] = base;
+          end
+        end
+        unknown_names.push_back(random_name(length, copy == 0 && length >= 4));
+      end
+    end
+    foreach (known_names[k]) if (known_names[k].len() <= 9) short_names.push_back(known_names[k]);
+    for (int length = 2; length <= 7; length++) unknown_names.push_back(random_name(length, 0));
+    $display("[%0d] names: %0d known (%0d of 9 bytes or fewer), %0d unknown", env.ctl.cycle,
+             known_names.size(), short_names.size(), unknown_names.size());
+  endfunction
+
+  // Queries on every known name, with wildcards, or with named steps alone so that many
+  // documents match nothing
+  function void make_queries(bit wildcards, output gx_query set[$]);
+    string paths[$];
+    foreach (known_names[i]) begin
+      string n = known_names[i];
+      if (!wildcards) begin
+        if (i % 3 == 0) paths.push_back({"//", n});
+        else if (i % 3 == 1) paths.push_back($sformatf("//%s[@p%0d='v%0d']", n, i % 8, i % 4));
+        else paths.push_back({"/", n});
+        continue;
+      end
+      case (i % 4)
+        0: paths.push_back({"//", n});
+        1: paths.push_back({"/*//", n});
+        2: paths.push_back($sformatf("//%s[@p%0d='v%0d']", n, i % 8, i % 4));
+        default: paths.push_back({"//*/", n});
+      endcase
+      if (i % 3 == 0) paths.push_back({"//", n, "/*"});
+      if (i % 5 == 0) paths.push_back({"/", n});
+    end
+    if (wildcards) begin
+      paths.push_back("/*");
+      paths.push_back("//*[@p0='v0']");
+      paths.push_back("/*/*[@p1='v1']");
+    end
+    set.delete();
+    foreach (paths[i]) begin
+      gx_query q;
+      string err;
+      if (!gx_parse_query(paths[i], i, q, err)) $fatal(1, "query %s: %s", paths[i], err);
+      set.push_back(q);
+    end
+    $display("[%0d] query set %s wildcards: %0d queries over %0d known names", env.ctl.cycle,
+             wildcards ? "with" : "without", set.size(), known_names.size());
+  endfunction
+
+  function string pick_name(bit short_only);
+    if (short_only) return short_names[rng.below(short_names.size())];
+    case (rng.below(10))
+      0, 1, 2, 3, 4: return known_names[rng.below(known_names.size())];
+      5, 6, 7: return unknown_names[rng.below(unknown_names.size())];
+      default: return short_names[rng.below(short_names.size())];
+    endcase
+  endfunction
+
+  // Document drawing
+
+  function void put(string s);
+    for (int k = 0; k < s.len(); k++) cur.bytes.push_back(s[k]);
+  endfunction
+
+  function void mark(string kind);
+    cur.cut_at.push_back(cur.bytes.size());
+    cur.cut_kind.push_back(kind);
+  endfunction
+
+  function void put_space();
+    case (rng.below(5))
+      0: put("\t");
+      1: put("\n");
+      2: put("\015\n");
+      default: put(" ");
+    endcase
+  endfunction
+
+  function void put_attributes(int count);
+    int order[$];
+    for (int k = 0; k < 40; k++) order.push_back(k);
+    order.shuffle();
+    for (int k = 0; k < count && k < order.size(); k++) begin
+      int value = rng.below(6);
+      put_space();
+      put($sformatf("p%0d", order[k]));
+      put("=");
+      if (value == 4) put("'&#x76;0'");
+      else if (value == 5) put("\"w&amp;\"");
+      else put($sformatf("'v%0d'", value));
+    end
+  endfunction
+
+  function void put_comment();
+    put(rng.chance(50) ? "<!-- c -->" : "<!---->");
+    mark("comment");
+  endfunction
+
+  function void put_pi();
+    put(rng.chance(50) ? "<?pi data?>" : "<?app:x?>");
+    mark("PI");
+  endfunction
+
+  function void put_cdata();
+    put(rng.chance(50) ? "<![CDATA[</x>]]>" : "<![CDATA[]]>");
+    mark("CDATA");
+  endfunction
+
+  function void put_reference();
+    case (rng.below(3))
+      0: put("&amp;");
+      1: put("&#60;");
+      default: put("&#x2F;");
+    endcase
+    mark("reference");
+  endfunction
+
+  function void put_text();
+    put(rng.chance(50) ? "text" : " ");
+    mark("text");
+  endfunction
+
+  function void start_tag(string name, int attributes);
+    put("<");
+    put(name);
+    put_attributes(attributes);
+    if (rng.chance(15)) put_space();
+  endfunction
+
+  function void end_tag(string name, int level);
+    cur.etag_lt.push_back(cur.bytes.size());
+    put("</");
+    cur.name_lo.push_back(cur.bytes.size());
+    put(name);
+    cur.name_hi.push_back(cur.bytes.size());
+    if (rng.chance(10)) put_space();
+    cur.etag_gt.push_back(cur.bytes.size());
+    put(">");
+    cur.etag_level.push_back(level);
+    cur.etag_name.push_back(name);
+    mark(level == 1 ? "root end tag" : "end tag");
+  endfunction
+
+  function int attribute_count();
+    return rng.chance(8) ? rng.between(16, 32) : rng.between(0, 2);
+  endfunction
+
+  // A random tree, with content pieces between the children
+  function void element(int level, int max_depth, bit short_only);
+    string name = pick_name(short_only);
+    elems_left--;
+    if (level > cur.depth) cur.depth = level;
+    start_tag(name, attribute_count());
+    if (level > 1 && rng.chance(20)) begin
+      put("/>");
+      mark("empty tag");
+      return;
+    end
+    put(">");
+    mark("start tag");
+    if (level < max_depth && elems_left > 0) begin
+      int pieces = rng.between(0, 4);
+      for (int k = 0; k < pieces; k++) begin
+        case (rng.below(10))
+          0: put_comment();
+          1: put_pi();
+          2: put_cdata();
+          3: put_reference();
+          4: put_text();
+          5: siblings(level + 1, short_only);
+          default: if (elems_left > 0) element(level + 1, max_depth, short_only);
+        endcase
+      end
+    end
+    end_tag(name, level);
+  endfunction
+
+  // Short elements with no byte between them, so that end tags and the next start tags meet
+  function void siblings(int level, bit short_only);
+    int count = rng.between(1, 12);
+    if (level > cur.depth) cur.depth = level;
+    for (int k = 0; k < count; k++) begin
+      string name = pick_name(short_only);
+      elems_left--;
+      case (rng.below(5))
+        0: begin
+          start_tag(name, 0);
+          put("/>");
+          mark("empty tag");
+        end
+        1: begin
+          start_tag(name, rng.between(1, 3));
+          put(">");
+          mark("start tag");
+          end_tag(name, level);
+        end
+        2: begin
+          string inner = pick_name(short_only);
+          if (level + 1 > cur.depth) cur.depth = level + 1;
+          start_tag(name, 0);
+          put(">");
+          mark("start tag");
+          start_tag(inner, 0);
+          put(">");
+          mark("start tag");
+          end_tag(inner, level + 1);
+          end_tag(name, level);
+        end
+        default: begin
+          start_tag(name, 0);
+          put(">");
+          mark("start tag");
+          end_tag(name, level);
+        end
+      endcase
+    end
+  endfunction
+
+  // A known name and one that differs from it by a byte or in length by one, or the name itself
+  function void near_pair(output string first, output string second);
+    string candidates[$];
+    first = known_names[rng.below(known_names.size())];
+    if (near_last.exists(first)) candidates.push_back(near_last[first]);
+    if (near_middle.exists(first)) candidates.push_back(near_middle[first]);
+    if (near_longer.exists(first)) candidates.push_back(near_longer[first]);
+    if (near_shorter.exists(first)) candidates.push_back(near_shorter[first]);
+    candidates.push_back(first);
+    second = candidates[rng.below(candidates.size())];
+  endfunction
+
+  // A chain of nested elements that closes all at once, its deepest element with a long
+  // attribute list now and then
+  function void chain(int depth, bit short_only, bit wide_bottom);
+    string names[$];
+    string pair[2];
+    bit alternate = rng.chance(30);
+    near_pair(pair[0], pair[1]);
+    if (depth > 16 && (pair[0].len() > 17 || pair[1].len() > 17)) alternate = 0;
+    for (int level = 1; level <= depth; level++) begin
+      string name = alternate ? pair[level % 2] : pick_name(short_only || depth > 16);
+      names.push_back(name);
+      start_tag(name, level == depth && wide_bottom ? rng.between(24, 32) :
+                     (rng.chance(10) ? rng.between(1, 3) : 0));
+      put(">");
+      mark("start tag");
+      if (rng.chance(10)) put_space();
+    end
+    level_content();
+    cur.depth = depth;
+    for (int level = depth; level >= 1; level--) begin
+      end_tag(names[level-1], level);
+      if (rng.chance(5)) put_space();
+    end
+  endfunction
+
+  // Put one piece at the bottom of a chain
+  function void level_content();
+    case (rng.below(8))
+      0: put_comment();
+      1: put_pi();
+      2: put_cdata();
+      3: put_reference();
+      4: put_text();
+      5: begin
+        string name = pick_name(1);
+        start_tag(name, rng.between(0, 2));
+        put("/>");
+        mark("empty tag");
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void prolog();
+    if (rng.chance(30)) put("<?xml version='1.0'?>");
+    if (rng.chance(20)) put_comment();
+    if (rng.chance(10)) put_pi();
+    if (rng.chance(30)) put("\n");
+  endfunction
+
+  // Draw a well-formed document: a tree or a chain
+  function gx_end_doc draw_good(bit small_doc);
+    cur = new();
+    cur.depth = 0;
+    prolog();
+    if (small_doc) begin
+      elems_left = rng.between(1, 6);
+      element(1, 3, 1);
+    end else if (rng.chance(35)) begin
+      int limit = env.sizes.depth;
+      int depth;
+      case (rng.below(6))
+        0: depth = limit;
+        1: depth = limit + 1;
+        2: depth = rng.between(limit - 4, limit);
+        default: depth = rng.between(2, 24);
+      endcase
+      chain(depth, 0, rng.chance(30));
+    end else begin
+      elems_left = rng.between(2, 40);
+      element(1, rng.between(2, 12), 0);
+    end
+    cur.root_end = cur.bytes.size();
+    return cur;
+  endfunction
+
+  function gx_bytes_t splice(gx_bytes_t doc, int position, int remove, string insert);
+    gx_bytes_t result;
+    for (int k = 0; k < position; k++) result.push_back(doc[k]);
+    for (int k = 0; k < insert.len(); k++) result.push_back(insert[k]);
+    for (int k = position + remove; k < doc.size(); k++) result.push_back(doc[k]);
+    return result;
+  endfunction
+
+  // Pick an end tag: the root's, the deepest one or any other
+  function int pick_end_tag(gx_end_doc d);
+    int n = d.etag_lt.size();
+    int deepest = 0;
+    if (n == 0) return -1;
+    foreach (d.etag_level[k]) if (d.etag_level[k] > d.etag_level[deepest]) deepest = k;
+    case (rng.below(4))
+      0: return n - 1;
+      1: return deepest;
+      default: return rng.below(n);
+    endcase
+  endfunction
+
+  // Change the name of one end tag
+  function gx_bytes_t mismatch(gx_end_doc d, output string how);
+    int k = pick_end_tag(d);
+    string name;
+    string other;
+    string mode;
+    int length;
+    if (k < 0) begin
+      how = "no end tag";
+      return d.bytes;
+    end
+    name = d.etag_name[k];
+    length = name.len();
+    case (rng.below(9))
+      0, 1: begin
+        mode = "last byte";
+        other = near_last.exists(name) && rng.chance(50) ? near_last[name] :
+                                                          change_byte(name, length - 1);
+      end
+      2, 3: begin
+        if (near_middle.exists(name) && rng.chance(50)) other = near_middle[name];
+        else other = change_byte(name, middle_index(length));
+        mode = "middle byte";
+      end
+      4: begin
+        mode = "first byte";
+        other = change_byte(name, 0);
+      end
+      5: begin
+        mode = "one byte longer";
+        other = near_longer.exists(name) && rng.chance(50) ? near_longer[name] :
+                                                            {name, string'(rest_chars[rng.below(rest_chars.len())])};
+      end
+      6: begin
+        mode = "one byte shorter";
+        other = near_shorter.exists(name) && rng.chance(50) ? near_shorter[name] :
+                                                             name.substr(0, length - 2);
+      end
+      7: begin
+        mode = "another name";
+        other = pick_name(0);
+      end
+      default: begin
+        mode = "the enclosing name";
+        other = name;
+        for (int j = k + 1; j < d.etag_lt.size(); j++)
+          if (d.etag_level[j] == d.etag_level[k] - 1) begin
+            other = d.etag_name[j];
+            break;
+          end
+        if (other == name) other = pick_name(0);
+      end
+    endcase
+    how = $sformatf("%s of the %0d-byte %s name at level %0d of %0d", mode, length,
+                    is_known(name) ? "known" : "unknown", d.etag_level[k], d.depth);
+    count({"mismatch, ", mode});
+    count(d.etag_level[k] == 1 ? "mismatch at the root" : "mismatch below the root");
+    return splice(d.bytes, d.name_lo[k], length, other);
+  endfunction
+
+  function bit is_known(string name);
+    foreach (known_names[k]) if (known_names[k] == name) return 1;
+    return 0;
+  endfunction
+
+  // Break the syntax of one end tag
+  function gx_bytes_t bad_end_tag(gx_end_doc d, output string how);
+    int k = pick_end_tag(d);
+    string long_name;
+    if (k < 0) begin
+      how = "no end tag";
+      return d.bytes;
+    end
+    case (rng.below(8))
+      0: begin
+        how = "space before the end-tag name";
+        return splice(d.bytes, d.name_lo[k], 0, " ");
+      end
+      1: begin
+        string bytes[$] = '{"/", "=", "<", "\"", "'", "!"};
+        how = "bad byte after the end-tag name";
+        return splice(d.bytes, d.name_hi[k], 0, bytes[rng.below(bytes.size())]);
+      end
+      2: begin
+        how = "empty end-tag name";
+        return splice(d.bytes, d.name_lo[k], d.name_hi[k] - d.name_lo[k], "");
+      end
+      3: begin
+        long_name = d.etag_name[k];
+        while (long_name.len() < 256 + rng.below(3))
+          long_name = {long_name, string'(rest_chars[rng.below(rest_chars.len())])};
+        how = $sformatf("end-tag name of %0d bytes", long_name.len());
+        return splice(d.bytes, d.name_lo[k], d.name_hi[k] - d.name_lo[k], long_name);
+      end
+      4: begin
+        how = "attribute in an end tag";
+        return splice(d.bytes, d.name_hi[k], 0, " x='1'");
+      end
+      5: begin
+        how = "control byte in the end-tag name";
+        return splice(d.bytes, d.name_hi[k] - 1 - rng.below(d.name_hi[k] - d.name_lo[k]), 0,
+                      string'(8'(rng.between(1, 8))));
+      end
+      6: begin
+        how = "cut multi-byte character at the end of the end-tag name";
+        return splice(d.bytes, d.name_hi[k], 0, "\303");
+      end
+      default: begin
+        how = "extra end tag before this one";
+        return splice(d.bytes, d.etag_lt[k], 0, {"</", d.etag_name[k], ">"});
+      end
+    endcase
+  endfunction
+
+  // Cut the document right after a construct, or inside its closing tags
+  function gx_bytes_t cut(gx_end_doc d, output string how);
+    gx_bytes_t result;
+    int at;
+    int tail = d.tail_start();
+    if (rng.chance(50) || d.cut_at.size() == 0) begin
+      at = rng.between(tail, d.root_end - 1);
+      how = $sformatf("cut at byte %0d of the closing tags", at - tail);
+      count("cut inside the closing tags");
+    end else begin
+      int k = rng.below(d.cut_at.size());
+      at = d.cut_at[k];
+      how = $sformatf("cut right after a %s", d.cut_kind[k]);
+      count(how);
+    end
+    for (int i = 0; i < at; i++) result.push_back(d.bytes[i]);
+    return result;
+  endfunction
+
+  // Add a construct after the root element
+  function gx_bytes_t trail(gx_end_doc d, output string how);
+    string pieces[$] = '{
+        "<!--after-->",
+        "<?pi after?>",
+        "\n",
+        "<![CDATA[x]]>",
+        "&amp;",
+        "x",
+        "</r>",
+        "<r/>",
+        "<!-- a -->\n<?b?>"
+    };
+    int k = rng.below(pieces.size());
+    how = {"after the root: ", gx_excerpt(gx_string_bytes(pieces[k]), 40)};
+    count({"after the root, ", gx_excerpt(gx_string_bytes(pieces[k]), 40)});
+    return splice(d.bytes, d.root_end, 0, pieces[k]);
+  endfunction
+
+  function void note_result(gx_doc_item item);
+    string names[15] = '{"", "UTF8", "CHAR", "EOF", "DOCTYPE", "XMLDECL", "SYNTAX", "ROOT",
+                         "CDEND", "REFSYNTAX", "REFNAME", "REFCHAR", "MISMATCH", "DUPATTR",
+                         "COMMENT"};
+    string limits[7] = '{"", "NAMELEN", "ATTRS", "DOCLEN", "DEPTH", "ACTIVE", "TABLE"};
+    string key;
+    case (item.expected.status)
+      GX_OK: key = "OK";
+      GX_MALFORMED: key = {"MALFORMED ", item.expected.field inside {[1:14]} ?
+                                               names[item.expected.field] : "?"};
+      default: key = {"OVERFLOW ", item.expected.field inside {[1:6]} ?
+                                               limits[item.expected.field] : "?"};
+    endcase
+    if (!reached.exists(key)) reached[key] = 0;
+    reached[key]++;
+  endfunction
+
+  function gx_doc_item send(gx_bytes_t doc, string label);
+    gx_doc_item item = env.send(doc, label);
+    sent++;
+    note_result(item);
+    if (dump_file != 0)
+      $fdisplay(dump_file, "doc %0d %s\n%s", item.index, label, gx_excerpt(doc, doc.size()));
+    return item;
+  endfunction
+
+  // Write the query set to the dump, in the lines of a case file
+  function void dump_set(gx_query set[$]);
+    if (dump_file == 0) return;
+    $fdisplay(dump_file, "set %0d", set.size());
+    foreach (set[i]) $fdisplay(dump_file, "query %0d %s", set[i].id, set[i].to_string());
+  endfunction
+
+  task load(gx_query set[$]);
+    env.load_queries(set);
+    dump_set(set);
+  endtask
+
+  // Draw one bad or good document
+  function gx_bytes_t draw_doc(output string how);
+    gx_end_doc d = draw_good(0);
+    case (rng.below(10))
+      0, 1: begin
+        how = $sformatf("well-formed, depth %0d", d.depth);
+        count("well-formed");
+        return d.bytes;
+      end
+      2, 3, 4: return mismatch(d, how);
+      5, 6: return cut(d, how);
+      7: begin
+        gx_bytes_t b = bad_end_tag(d, how);
+        count(how);
+        return b;
+      end
+      default: return trail(d, how);
+    endcase
+  endfunction
+
+  task random_pairs(int pairs, string phase);
+    for (int i = 0; i < pairs; i++) begin
+      string how;
+      gx_bytes_t bad = draw_doc(how);
+      void'(send(bad, $sformatf("%s %0d: %s", phase, i, how)));
+      void'(send(draw_good(1).bytes, $sformatf("%s %0d: good after it", phase, i)));
+      if (i % 50 == 49) begin
+        env.wait_results();
+        $display("[%0d] %s: %0d pairs, %0d passed, %0d failed so far", env.ctl.cycle, phase,
+                 i + 1, env.scoreboard.passed, env.scoreboard.failed);
+      end
+    end
+    env.wait_results();
+  endtask
+
+  // tlast at every byte of a short document's closing tags, for a known and an unknown name of
+  // every length
+  task tlast_sweeps(int sweeps);
+    env.monitor.backpressure_percent = 10;
+    for (int s = 0; s < sweeps && s < 20; s++) begin
+      int length = name_lengths[s / 2];
+      bit known = s % 2 == 0;
+      string name = "";
+      string inner = pick_name(1);
+      int tail;
+      gx_bytes_t doc;
+      if (known) begin
+        foreach (known_names[k]) if (name == "" && known_names[k].len() == length) name = known_names[k];
+      end else begin
+        foreach (unknown_names[k])
+        if (name == "" && unknown_names[k].len() == length) name = unknown_names[k];
+      end
+      cur = new();
+      put("<");
+      put(inner);
+      put("><");
+      put(name);
+      put_attributes(rng.below(3));
+      put("><e p1='v1'/>");
+      tail = cur.bytes.size();
+      end_tag(name, 2);
+      end_tag(inner, 1);
+      doc = cur.bytes;
+      if (s % 4 < 2) env.driver.set_stimulus(50, 5, 10, 0);
+      else env.driver.set_stimulus(0, 0, 0, 0);
+      for (int at = tail; at <= doc.size(); at++) begin
+        gx_bytes_t prefix;
+        for (int i = 0; i < at; i++) prefix.push_back(doc[i]);
+        void'(send(prefix, $sformatf("sweep %0d, %0d-byte %s name, tlast after byte %0d of %0d",
+                                     s, length, known ? "known" : "unknown", at - 1, doc.size())));
+        void'(send(draw_good(1).bytes, $sformatf("sweep %0d, good after byte %0d", s, at - 1)));
+      end
+      count("tlast sweep");
+      env.wait_results();
+      $display("[%0d] tlast sweep %0d, %0d-byte %s name, %0d cuts: %0d passed, %0d failed so far",
+               env.ctl.cycle, s, length, known ? "known" : "unknown", doc.size() - tail + 1,
+               env.scoreboard.passed, env.scoreboard.failed);
+    end
+  endtask
+
+  // Pulse rst_n at a falling edge, as the checkers' reset properties need
+  task reset_pulse();
+    @(negedge env.ctl.clk);
+    env.ctl.rst_n <= 1'b0;
+    env.driver.idle_bus();
+    env.axil.idle_bus();
+    @(posedge env.ctl.clk);
+    env.scoreboard.restart();
+    repeat (9) @(posedge env.ctl.clk);
+    env.ctl.rst_n <= 1'b1;
+    @(posedge env.ctl.clk);
+    env.axil.forget_stage();
+    env.doc_limit = 16777216;
+    env.model.doc_limit = 16777216;
+  endtask
+
+  // Reset a random number of cycles after a document's closing tags start, then check the same
+  // document and a bad and a good one after it
+  task reset_in_end(int index);
+    gx_end_doc d;
+    gx_bytes_t doc;
+    string how;
+    int tail;
+    int span;
+    int delay;
+    int bytes_per_cycle = env.small_build ? 1 : 4;
+    longint unsigned sent_before;
+    int guard = 0;
+    bit owed;
+    env.wait_results();
+    cur = new();
+    cur.depth = 0;
+    chain(rng.between(4, env.small_build ? 24 : 48), 0, rng.chance(50));
+    cur.root_end = cur.bytes.size();
+    d = cur;
+    tail = d.tail_start();
+    case (rng.below(3))
+      0: begin
+        doc = d.bytes;
+        how = "well-formed";
+      end
+      1: doc = mismatch(d, how);
+      default: begin
+        int drop = 1 + rng.below(6);
+        doc = d.bytes;
+        repeat (drop) void'(doc.pop_back());
+        how = $sformatf("cut %0d bytes before the end of its last end tag", drop);
+      end
+    endcase
+    if (index % 2 == 0) env.driver.set_stimulus(0, 0, 0, 0);
+    else env.driver.set_stimulus(30, 10, 5, 0);
+    env.monitor.backpressure_percent = index % 3 == 0 ? 50 : 0;
+    span = (doc.size() - tail) / bytes_per_cycle;
+    delay = rng.chance(50) ? rng.below(span + 1) : span + rng.below(48);
+    sent_before = env.driver.bytes_sent;
+    void'(send(doc, $sformatf("reset %0d: %s, cut by reset %0d cycles into its closing tags",
+                              index, how, delay)));
+    if (index % 2 == 0)
+      void'(send(draw_good(1).bytes, $sformatf("reset %0d: queued behind it", index)));
+    while (env.driver.bytes_sent < sent_before + tail && guard++ < 1000000)
+      @(posedge env.ctl.clk);
+    repeat (delay) @(posedge env.ctl.clk);
+    owed = env.scoreboard.outstanding() > 0;
+    if (owed) resets_before_result++;
+    $display("[%0d] reset %0d: %0d of %0d bytes taken, closing tags from byte %0d, result %s",
+             env.ctl.cycle, index, env.driver.bytes_sent - sent_before, doc.size(), tail,
+             owed ? "still owed" : "already out");
+    reset_pulse();
+    resets++;
+    while (env.driver.busy) @(posedge env.ctl.clk);
+    env.wait_ready();
+
+    // Write the image registers again, the tables kept their contents
+    env.load_queries(queries);
+    env.driver.set_stimulus(0, 0, 0, 0);
+    env.monitor.backpressure_percent = 0;
+    void'(send(doc, $sformatf("reset %0d: the same document after the reset", index)));
+    begin
+      string bad_how;
+      gx_bytes_t bad = draw_doc(bad_how);
+      void'(send(bad, $sformatf("reset %0d: then %s", index, bad_how)));
+    end
+    void'(send(draw_good(1).bytes, $sformatf("reset %0d: good after them", index)));
+    env.wait_results();
+    $display("[%0d] reset %0d: %0d passed, %0d failed so far", env.ctl.cycle, index,
+             env.scoreboard.passed, env.scoreboard.failed);
+  endtask
+
+  function void report();
+    string needed[$] = '{"MALFORMED MISMATCH", "MALFORMED EOF", "MALFORMED SYNTAX",
+                         "MALFORMED ROOT", "OVERFLOW NAMELEN", "OVERFLOW DEPTH", "OK"};
+    string missing = "";
+    $display("stress_end: %0d documents sent, %0d results agreed with the model, %0d resets (%0d with the result still owed)",
+             sent, env.scoreboard.passed, resets, resets_before_result);
+    foreach (reached[key]) $display("  result %s: %0d", key, reached[key]);
+    foreach (drawn[key]) $display("  drawn %s: %0d", key, drawn[key]);
+
+    // Check that the constructions reached the violations the test is for
+    foreach (needed[k]) if (!reached.exists(needed[k])) missing = {missing, " ", needed[k]};
+    if (missing != "") fail({"the drawn documents never reached:", missing});
+  endfunction
+endclass
