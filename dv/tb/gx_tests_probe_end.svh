@@ -42,6 +42,7 @@ class gx_probe_end_tests;
   string near_middle[string];
   string near_longer[string];
   string near_shorter[string];
+  string twin[string];
   bit name_used[string];
   gx_query queries[$];
   gx_query named_queries[$];
@@ -92,7 +93,7 @@ class gx_probe_end_tests;
   endfunction
 
   task run(string name);
-    int pairs = arg("GX_DOCS", 400);
+    int pairs = arg("GX_DOCS", env.small_build ? 400 : 300);
     int sweeps = arg("GX_SWEEPS", 20);
     int reset_count = arg("GX_RESETS", 12);
     string dump_name;
@@ -123,6 +124,9 @@ class gx_probe_end_tests;
     // Hold the output back most of the time, so that document ends queue behind results
     env.monitor.backpressure_percent = 85;
     random_pairs(pairs / 4, "output held");
+
+    // Put DOC_LIMIT inside the closing tags
+    doc_limit_pairs(pairs / 4, 384);
 
     // Cut short documents at every byte of their closing tags
     tlast_sweeps(sweeps);
@@ -160,6 +164,58 @@ class gx_probe_end_tests;
     else if (s[i] >= 8'h80) do b = 8'(rng.between('h80, 'hBF)); while (b == s[i]);
     else do b = chars[rng.below(chars.len())]; while (b == s[i]);
     for (int k = 0; k < s.len(); k++) t = {t, k == i ? string'(b) : string'(s[k])};
+    return t;
+  endfunction
+
+  // A different name of the same length and CRC-32C, made by changing the case of letters.
+  // The CRC of names of one length is affine in their bits, so a set of case flips whose CRC
+  // changes sum to zero is found by elimination over the first 33 letters that are independent
+  // enough. Returns "" when the name holds too few letters.
+  function string crc_twin(string s);
+    int letters[$];
+    bit [31:0] basis[32];
+    bit [255:0] combination[32];
+    bit [31:0] base = gx_model::crc32c(s);
+    bit [255:0] flips = '0;
+    string t = "";
+    for (int i = 0; i < s.len(); i++)
+      if ((s[i] | 8'h20) >= "a" && (s[i] | 8'h20) <= "z") letters.push_back(i);
+    if (letters.size() < 40) return "";
+    letters.shuffle();
+    foreach (basis[b]) begin
+      basis[b] = '0;
+      combination[b] = '0;
+    end
+    foreach (letters[k]) begin
+      string flipped = "";
+      bit [31:0] column;
+      bit [255:0] used = '0;
+      for (int i = 0; i < s.len(); i++)
+        flipped = {flipped, i == letters[k] ? string'(s[i] ^ 8'h20) : string'(s[i])};
+      column = gx_model::crc32c(flipped) ^ base;
+      used[k] = 1'b1;
+      for (int b = 31; b >= 0; b--) begin
+        if (!column[b]) continue;
+        if (basis[b] == 0) begin
+          basis[b] = column;
+          combination[b] = used;
+          break;
+        end
+        column ^= basis[b];
+        used ^= combination[b];
+      end
+      if (column == 0) begin
+        flips = used;
+        break;
+      end
+    end
+    if (flips == 0) return "";
+    for (int i = 0; i < s.len(); i++) begin
+      bit flip = 0;
+      foreach (letters[k]) if (letters[k] == i && flips[k]) flip = 1;
+      t = {t, flip ? string'(s[i] ^ 8'h20) : string'(s[i])};
+    end
+    if (gx_model::crc32c(t) != base || t == s) $fatal(1, "no CRC-32C twin of %s", s);
     return t;
   endfunction
 
@@ -224,9 +280,27 @@ class gx_probe_end_tests;
       end
     end
     foreach (known_names[k]) if (known_names[k].len() <= 9) short_names.push_back(known_names[k]);
+
+    // Give the long names an unknown twin of equal length and CRC-32C
+    begin
+      string long_names[$];
+      foreach (known_names[k]) if (known_names[k].len() >= 40) long_names.push_back(known_names[k]);
+      foreach (unknown_names[k])
+      if (unknown_names[k].len() >= 40) long_names.push_back(unknown_names[k]);
+      foreach (long_names[k]) begin
+        string t = crc_twin(long_names[k]);
+        if (t != "" && !name_used.exists(t)) begin
+          name_used[t] = 1;
+          twin[long_names[k]] = t;
+          twin[t] = long_names[k];
+          unknown_names.push_back(t);
+        end
+      end
+    end
     for (int length = 2; length <= 7; length++) unknown_names.push_back(random_name(length, 0));
-    $display("[%0d] names: %0d known (%0d of 9 bytes or fewer), %0d unknown", env.ctl.cycle,
-             known_names.size(), short_names.size(), unknown_names.size());
+    $display("[%0d] names: %0d known (%0d of 9 bytes or fewer), %0d unknown, %0d CRC-32C twins",
+             env.ctl.cycle, known_names.size(), short_names.size(), unknown_names.size(),
+             twin.size() / 2);
   endfunction
 
   // Queries on every known name, with wildcards, or with named steps alone so that many
@@ -254,6 +328,10 @@ class gx_probe_end_tests;
       paths.push_back("/*");
       paths.push_back("//*[@p0='v0']");
       paths.push_back("/*/*[@p1='v1']");
+
+      // Give two accepting states long query lists
+      repeat (40) paths.push_back("//*[@p2='v2']");
+      repeat (24) paths.push_back({"//", short_names[0]});
     end
     set.delete();
     foreach (paths[i]) begin
@@ -266,11 +344,14 @@ class gx_probe_end_tests;
              wildcards ? "with" : "without", set.size(), known_names.size());
   endfunction
 
+  // Attribute names of the predicates are known element names too
   function string pick_name(bit short_only);
+    if (short_only && rng.chance(10)) return $sformatf("p%0d", rng.below(10));
     if (short_only) return short_names[rng.below(short_names.size())];
-    case (rng.below(10))
+    case (rng.below(11))
       0, 1, 2, 3, 4: return known_names[rng.below(known_names.size())];
       5, 6, 7: return unknown_names[rng.below(unknown_names.size())];
+      8: return $sformatf("p%0d", rng.below(10));
       default: return short_names[rng.below(short_names.size())];
     endcase
   endfunction
@@ -352,7 +433,7 @@ class gx_probe_end_tests;
     cur.name_lo.push_back(cur.bytes.size());
     put(name);
     cur.name_hi.push_back(cur.bytes.size());
-    if (rng.chance(10)) put_space();
+    if (rng.chance(10)) repeat (rng.between(1, 3)) put_space();
     cur.etag_gt.push_back(cur.bytes.size());
     put(">");
     cur.etag_level.push_back(level);
@@ -497,12 +578,45 @@ class gx_probe_end_tests;
     if (rng.chance(30)) put("\n");
   endfunction
 
-  // Draw a well-formed document: a tree or a chain
+  // A document that ends within a few bytes of its last start tag, which carries predicates
+  function void short_end();
+    string outer = pick_name(0);
+    string middle = pick_name(1);
+    string name = pick_name(0);
+    int attributes = rng.chance(30) ? rng.between(24, 32) : rng.between(1, 4);
+    int form = rng.below(5);
+    cur.depth = form < 2 ? 1 : (form == 4 ? 3 : 2);
+    if (form >= 2) begin
+      start_tag(outer, 0);
+      put(">");
+      mark("start tag");
+    end
+    if (form == 4) begin
+      start_tag(middle, 0);
+      put(">");
+      mark("start tag");
+    end
+    start_tag(name, attributes);
+    if (form % 2 == 0) begin
+      put("/>");
+      mark(form == 0 ? "root end tag" : "empty tag");
+    end else begin
+      put(">");
+      mark("start tag");
+      end_tag(name, form == 1 ? 1 : 2);
+    end
+    if (form == 4) end_tag(middle, 2);
+    if (form >= 2) end_tag(outer, 1);
+  endfunction
+
+  // Draw a well-formed document: a tree, a chain or a short ending
   function gx_end_doc draw_good(bit small_doc);
     cur = new();
     cur.depth = 0;
     prolog();
-    if (small_doc) begin
+    if (!small_doc && rng.chance(20)) begin
+      short_end();
+    end else if (small_doc) begin
       elems_left = rng.between(1, 6);
       element(1, 3, 1);
     end else if (rng.chance(35)) begin
@@ -557,7 +671,11 @@ class gx_probe_end_tests;
     end
     name = d.etag_name[k];
     length = name.len();
-    case (rng.below(9))
+    case (twin.exists(name) && rng.chance(30) ? 9 : rng.below(9))
+      9: begin
+        mode = "CRC-32C twin";
+        other = twin[name];
+      end
       0, 1: begin
         mode = "last byte";
         other = near_last.exists(name) && rng.chance(50) ? near_last[name] :
@@ -769,6 +887,62 @@ class gx_probe_end_tests;
     env.wait_results();
   endtask
 
+  // Pad each drawn document so that the limit falls on a byte of its closing tags or just past
+  // them, then change an end tag or cut it now and then
+  task doc_limit_pairs(int pairs, int limit);
+    env.wait_results();
+    env.drain();
+    env.set_doc_limit(limit);
+    env.enable();
+    env.driver.set_stimulus(20, 5, 5, 0);
+    env.monitor.backpressure_percent = 10;
+    for (int i = 0; i < pairs; i++) begin
+      gx_end_doc d;
+      gx_bytes_t doc;
+      string how = "well-formed";
+      int tail;
+      int at;
+      int pad;
+      int place = 0;
+      do begin
+        d = draw_good(0);
+        tail = d.tail_start();
+      end while (tail >= limit || d.root_end - tail > limit);
+      at = tail + rng.below(d.root_end - tail + 3);
+      pad = limit - at;
+      if (pad < 0) pad = 0;
+      if (tail + pad >= limit) pad = limit - tail - 1;
+      if (d.bytes.size() > 5 && d.bytes[1] == "?" && d.bytes[2] == "x")
+        place = gx_doc_scan::skip_past(d.bytes, 0, "?>");
+      doc = d.bytes;
+      for (int k = 0; k < pad; k++) doc.insert(place, 8'h20);
+      d.bytes = doc;
+      foreach (d.etag_lt[k]) begin
+        d.etag_lt[k] += pad;
+        d.name_lo[k] += pad;
+        d.name_hi[k] += pad;
+        d.etag_gt[k] += pad;
+      end
+      foreach (d.cut_at[k]) d.cut_at[k] += pad;
+      d.root_end += pad;
+      case (rng.below(4))
+        0: doc = mismatch(d, how);
+        1: doc = cut(d, how);
+        default: ;
+      endcase
+      void'(send(doc, $sformatf("limit %0d, closing tags from byte %0d: %s", limit, tail + pad,
+                                how)));
+      void'(send(draw_good(1).bytes, $sformatf("limit %0d: good after it", limit)));
+      count("DOC_LIMIT in the closing tags");
+    end
+    env.wait_results();
+    $display("[%0d] DOC_LIMIT %0d in the closing tags: %0d pairs, %0d passed, %0d failed so far",
+             env.ctl.cycle, limit, pairs, env.scoreboard.passed, env.scoreboard.failed);
+    env.drain();
+    env.set_doc_limit(16777216);
+    env.enable();
+  endtask
+
   // tlast at every byte of a short document's closing tags, for a known and an unknown name of
   // every length
   task tlast_sweeps(int sweeps);
@@ -884,13 +1058,17 @@ class gx_probe_end_tests;
     reset_pulse();
     resets++;
     while (env.driver.busy) @(posedge env.ctl.clk);
-    env.wait_ready();
-
-    // Write the image registers again, the tables kept their contents
-    env.load_queries(queries);
     env.driver.set_stimulus(0, 0, 0, 0);
     env.monitor.backpressure_percent = 0;
-    void'(send(doc, $sformatf("reset %0d: the same document after the reset", index)));
+
+    // Offer the same document in the first cycle after the release every other time, so that
+    // it waits for ENABLE, and otherwise after the image registers are written again
+    if (index % 2 == 1)
+      void'(send(doc, $sformatf("reset %0d: the same document, offered at the release", index)));
+    env.wait_ready();
+    env.load_queries(queries);
+    if (index % 2 == 0)
+      void'(send(doc, $sformatf("reset %0d: the same document after the reset", index)));
     begin
       string bad_how;
       gx_bytes_t bad = draw_doc(bad_how);
