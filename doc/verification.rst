@@ -55,7 +55,8 @@ The classes sit in ``dv/tb`` and are compiled as one package.
      - Generate documents, mutants and query sets
    * - ``gx_tests``
      - ``gx_tests.svh``, ``gx_tests_corner.svh``, ``gx_tests_ctl.svh``,
-       ``gx_tests_loop.svh``, ``gx_tests_stream.svh``
+       ``gx_tests_loop.svh``, ``gx_tests_stream.svh``,
+       ``gx_tests_probe_end.svh``
      - The tests
 
 The model evaluates every document from the specification alone. Where the
@@ -199,6 +200,38 @@ Tests
      - ``DRAIN`` set while the source pauses inside a document and while
        results are owed, a paced source with short pauses, and the gap
        between back-to-back short documents
+   * - ``stress_end``
+     - Random end tags, document ends, end-tag errors and resets in the end
+       path (below)
+
+``stress_end`` (``dv/tb/gx_tests_probe_end.svh``) draws documents for the end
+path from known and unknown names of 1, 8, 9, 16, 17, 32, 33, 64, 254 and 255
+bytes, because the name store is compared eight bytes a cycle. It changes one
+end tag at any level, the root included, in its last byte, in a middle byte
+near an eight-byte boundary or in length by one, or gives it a neighbouring
+known name, the enclosing element's name or a name of equal length and
+CRC-32C. It also sends chains that close all at once up to the depth limit
+and one level past it, some below a start tag of 24 to 32 attributes with
+satisfied predicates, documents that end a few bytes after such a start tag,
+documents cut right after a start tag, end tag, comment, processing
+instruction, CDATA section or reference or inside their closing tags,
+constructs after the root, and end tags with bad syntax or names of 256 bytes
+or more. Every drawn document is followed by a good one. The pairs are sent
+with input holes and output backpressure, then back to back without idle
+cycles on a query set without wildcards, then with the output held back most
+of the time, and then with ``DOC_LIMIT`` set to 384 and each document padded
+so that the limit falls in its closing tags. The test then cuts a short
+document at every byte of its closing tags, for a known and an unknown name
+of each length, and resets the block 12 times between the start of a chain's
+closing tags and 48 cycles after its last beat. After each reset it sends the
+same document again, every other time offered in the first cycle after the
+release, and then a drawn document and a good one. Every result is compared
+with the model, and the test prints the results it reached by status and code
+and the constructions it drew. It fails when no document reached OK,
+MISMATCH, EOF, SYNTAX, ROOT, NAMELEN or DEPTH. It checks results only and
+measures no customer target. With ``+GX_END_DUMP=file`` it writes every query
+set and document in the lines of a case file, so that you can replay one with
+the ``cases`` test.
 
 The case files in ``dv/tests/cases`` each hold one query set, one document and
 the result the specification gives. Their format is described in the

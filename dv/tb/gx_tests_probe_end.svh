@@ -836,14 +836,15 @@ class gx_probe_end_tests;
     sent++;
     note_result(item);
     if (dump_file != 0)
-      $fdisplay(dump_file, "doc %0d %s\n%s", item.index, label, gx_excerpt(doc, doc.size()));
+      $fdisplay(dump_file, "# document %0d, %s, model %s\ndoc %s", item.index, label,
+                item.expected.to_string(), gx_excerpt(doc, doc.size()));
     return item;
   endfunction
 
   // Write the query set to the dump, in the lines of a case file
   function void dump_set(gx_query set[$]);
     if (dump_file == 0) return;
-    $fdisplay(dump_file, "set %0d", set.size());
+    $fdisplay(dump_file, "# query set of %0d", set.size());
     foreach (set[i]) $fdisplay(dump_file, "query %0d %s", set[i].id, set[i].to_string());
   endfunction
 
