@@ -701,8 +701,18 @@ class gx_probe_end_tests;
                                                              name.substr(0, length - 2);
       end
       7: begin
-        mode = "another name";
-        other = pick_name(0);
+        if (length > 8 && rng.chance(50)) begin
+          mode = "cut at a word boundary";
+          other = name.substr(0, 8 * ((length - 1) / 8) - 1);
+        end else if (length < 248 && rng.chance(50)) begin
+          mode = "extended past a word boundary";
+          other = name;
+          while (other.len() <= 8 * (length / 8 + 1))
+            other = {other, string'(rest_chars[rng.below(rest_chars.len())])};
+        end else begin
+          mode = "another name";
+          other = pick_name(0);
+        end
       end
       default: begin
         mode = "the enclosing name";
@@ -776,12 +786,53 @@ class gx_probe_end_tests;
     endcase
   endfunction
 
+  // Put an element with a bad start tag right after a start tag
+  function gx_bytes_t bad_start_tag(gx_end_doc d, output string how);
+    int places[$];
+    string name = pick_name(1);
+    string text;
+    foreach (d.cut_kind[k]) if (d.cut_kind[k] == "start tag") places.push_back(d.cut_at[k]);
+    if (places.size() == 0) places.push_back(d.root_end);
+    case (rng.below(5))
+      0: begin
+        how = "repeated attribute";
+        text = {"<", name, " p1='v1' p2='x' p1='v1'>"};
+      end
+      1: begin
+        how = "33 attributes";
+        text = {"<", name};
+        for (int k = 0; k < 33; k++) text = {text, $sformatf(" p%0d='v%0d'", k, k % 4)};
+        text = {text, ">"};
+      end
+      2: begin
+        how = "start-tag name of 256 bytes";
+        text = {"<", name};
+        while (text.len() < 257) text = {text, "n"};
+        text = {text, ">"};
+      end
+      3: begin
+        how = "unquoted attribute value";
+        text = {"<", name, " p0=v0>"};
+      end
+      default: begin
+        how = "< in an attribute value";
+        text = {"<", name, " p0='v<'>"};
+      end
+    endcase
+    count({"bad start tag, ", how});
+    return splice(d.bytes, places[rng.below(places.size())], 0, text);
+  endfunction
+
   // Cut the document right after a construct, or inside its closing tags
   function gx_bytes_t cut(gx_end_doc d, output string how);
     gx_bytes_t result;
     int at;
     int tail = d.tail_start();
-    if (rng.chance(50) || d.cut_at.size() == 0) begin
+    if (rng.chance(10)) begin
+      at = rng.between(1, d.root_end - 1);
+      how = $sformatf("cut at byte %0d", at);
+      count("cut anywhere");
+    end else if (rng.chance(50) || d.cut_at.size() == 0) begin
       at = rng.between(tail, d.root_end - 1);
       how = $sformatf("cut at byte %0d of the closing tags", at - tail);
       count("cut inside the closing tags");
@@ -856,7 +907,7 @@ class gx_probe_end_tests;
   // Draw one bad or good document
   function gx_bytes_t draw_doc(output string how);
     gx_end_doc d = draw_good(0);
-    case (rng.below(10))
+    case (rng.below(11))
       0, 1: begin
         how = $sformatf("well-formed, depth %0d", d.depth);
         count("well-formed");
@@ -869,6 +920,7 @@ class gx_probe_end_tests;
         count(how);
         return b;
       end
+      8: return bad_start_tag(d, how);
       default: return trail(d, how);
     endcase
   endfunction
