@@ -62,6 +62,7 @@ class gx_probe_end_tests;
   string start_chars = "ABCDEFGHIJKLMNOPQRSTUVWXYZabcdefghijklmnopqrstuvwxyz_:";
   string rest_chars = "ABCDEFGHIJKLMNOPQRSTUVWXYZabcdefghijklmnopqrstuvwxyz_:0123456789.-";
   int name_lengths[10] = '{1, 8, 9, 16, 17, 32, 33, 64, 254, 255};
+  string long_value = "ABCDEFGHIJKLMNOPQRSTUVWXYZ012345";
 
   function new(gx_env env, int unsigned seed);
     this.env = env;
@@ -328,6 +329,7 @@ class gx_probe_end_tests;
       paths.push_back("/*");
       paths.push_back("//*[@p0='v0']");
       paths.push_back("/*/*[@p1='v1']");
+      paths.push_back({"//*[@p3='", long_value, "']"});
 
       // Give two accepting states long query lists
       repeat (40) paths.push_back("//*[@p2='v2']");
@@ -385,10 +387,26 @@ class gx_probe_end_tests;
       put_space();
       put($sformatf("p%0d", order[k]));
       put("=");
-      if (value == 4) put("'&#x76;0'");
+      if (order[k] == 3 && rng.chance(60)) put_long_value();
+      else if (value == 4) put("'&#x76;0'");
       else if (value == 5) put("\"w&amp;\"");
       else put($sformatf("'v%0d'", value));
     end
+  endfunction
+
+  // The 32-byte value of a predicate, literal or as character references, or one byte off
+  function void put_long_value();
+    string text = "'";
+    int form = rng.below(4);
+    for (int k = 0; k < long_value.len(); k++) begin
+      if (form == 3 && k == long_value.len() - 1) break;
+      if (form == 1 || (form != 0 && rng.chance(50)))
+        text = {text, rng.chance(50) ? $sformatf("&#%0d;", long_value[k]) :
+                                       $sformatf("&#x%0h;", long_value[k])};
+      else text = {text, string'(long_value[k])};
+    end
+    if (form == 2) text = {text, "Z"};
+    put({text, "'"});
   endfunction
 
   function void put_comment();
