@@ -140,6 +140,16 @@ class gx_probe_end_tests;
     if (dump_file != 0) $fclose(dump_file);
   endtask
 
+  // Shuffle with the test's own generator, so that every simulator draws the same documents
+  function void shuffle(ref int items[$]);
+    for (int k = items.size() - 1; k > 0; k--) begin
+      int j = rng.below(k + 1);
+      int swap = items[k];
+      items[k] = items[j];
+      items[j] = swap;
+    end
+  endfunction
+
   // Name pools
 
   function string random_name(int length, bit multibyte);
@@ -169,9 +179,9 @@ class gx_probe_end_tests;
   endfunction
 
   // A different name of the same length and CRC-32C, made by changing the case of letters.
-  // The CRC of names of one length is affine in their bits, so a set of case flips whose CRC
-  // changes sum to zero is found by elimination over the first 33 letters that are independent
-  // enough. Returns "" when the name holds too few letters.
+  // The CRC of names of one length is affine in their bits, so the letters are eliminated in
+  // random order until the CRC change of one is the sum of those of earlier ones, and that set
+  // is flipped. Returns "" when the name holds fewer than 40 letters.
   function string crc_twin(string s);
     int letters[$];
     bit [31:0] basis[32];
@@ -182,7 +192,7 @@ class gx_probe_end_tests;
     for (int i = 0; i < s.len(); i++)
       if ((s[i] | 8'h20) >= "a" && (s[i] | 8'h20) <= "z") letters.push_back(i);
     if (letters.size() < 40) return "";
-    letters.shuffle();
+    shuffle(letters);
     foreach (basis[b]) begin
       basis[b] = '0;
       combination[b] = '0;
@@ -381,7 +391,7 @@ class gx_probe_end_tests;
   function void put_attributes(int count);
     int order[$];
     for (int k = 0; k < 40; k++) order.push_back(k);
-    order.shuffle();
+    shuffle(order);
     for (int k = 0; k < count && k < order.size(); k++) begin
       int value = rng.below(6);
       put_space();
