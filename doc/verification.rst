@@ -231,7 +231,9 @@ release, and then a drawn document and a good one. Every result is compared
 with the model, and the test prints the results it reached by status and code
 and the constructions it drew. It fails when no document reached OK,
 MISMATCH, EOF, SYNTAX, ROOT, NAMELEN or DEPTH. It checks results only and
-measures no customer target. With ``+GX_END_DUMP=file`` it writes every query
+measures no customer target. In ``make test TEST_ONLY=top_stress_end`` the
+large build checked 4,860 documents in 66 s and the small build 5,348 in 37 s,
+and every result agreed with the model. With ``+GX_END_DUMP=file`` it writes every query
 set and document in the lines of a case file, so that you can replay one with
 the ``cases`` test.
 
