@@ -225,14 +225,15 @@ of the time, and then with ``DOC_LIMIT`` set to 384 and each document padded
 so that the limit falls in its closing tags. The test then cuts a short
 document at every byte of its closing tags, for a known and an unknown name
 of each length, and resets the block 12 times between the start of a chain's
-closing tags and 48 cycles after its last beat. After each reset it sends the
+closing tags and 48 cycles after its last beat, holding ``rst_n`` low for 1 to
+10 cycles when the source has no idle cycles and for 10 cycles otherwise. After each reset it sends the
 same document again, every other time offered in the first cycle after the
 release, and then a drawn document and a good one. Every result is compared
 with the model, and the test prints the results it reached by status and code
 and the constructions it drew. It fails when no document reached OK,
 MISMATCH, EOF, SYNTAX, ROOT, NAMELEN or DEPTH. It checks results only and
 measures no customer target. In ``make test TEST_ONLY=top_stress_end`` the
-large build checked 4,860 documents in 66 s and the small build 5,348 in 37 s,
+large build checked 4,860 documents in 67 s and the small build 5,349 in 45 s,
 and every result agreed with the model. With ``+GX_END_DUMP=file`` it writes every query
 set and document in the lines of a case file, so that you can replay one with
 the ``cases`` test.

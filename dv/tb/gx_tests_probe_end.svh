@@ -1070,14 +1070,14 @@ class gx_probe_end_tests;
   endtask
 
   // Pulse rst_n at a falling edge, as the checkers' reset properties need
-  task reset_pulse();
+  task reset_pulse(int cycles);
     @(negedge env.ctl.clk);
     env.ctl.rst_n <= 1'b0;
     env.driver.idle_bus();
     env.axil.idle_bus();
     @(posedge env.ctl.clk);
     env.scoreboard.restart();
-    repeat (9) @(posedge env.ctl.clk);
+    repeat (cycles - 1) @(posedge env.ctl.clk);
     env.ctl.rst_n <= 1'b1;
     @(posedge env.ctl.clk);
     env.axil.forget_stage();
@@ -1136,7 +1136,10 @@ class gx_probe_end_tests;
     $display("[%0d] reset %0d: %0d of %0d bytes taken, closing tags from byte %0d, result %s",
              env.ctl.cycle, index, env.driver.bytes_sent - sent_before, doc.size(), tail,
              owed ? "still owed" : "already out");
-    reset_pulse();
+    // Hold rst_n low for 1 to 10 cycles while the source has no idle cycles. The driver notices
+    // a reset only while it offers a beat, so a pulse shorter than its pauses would leave it
+    // sending the rest of the document after the release.
+    reset_pulse(index % 2 == 0 ? rng.between(1, 10) : 10);
     resets++;
     while (env.driver.busy) @(posedge env.ctl.clk);
     env.driver.set_stimulus(0, 0, 0, 0);
