@@ -209,34 +209,36 @@ path from known and unknown names of 1, 8, 9, 16, 17, 32, 33, 64, 254 and 255
 bytes, because the name store is compared eight bytes a cycle. It changes one
 end tag at any level, the root included, in its last byte, in a middle byte
 near an eight-byte boundary or in length by one, cuts or extends it at an
-eight-byte boundary, or gives it a neighbouring
-known name, the enclosing element's name or a name of equal length and
-CRC-32C. It also sends chains that close all at once up to the depth limit
-and one level past it, some below a start tag of 24 to 32 attributes with
-satisfied predicates, documents that end a few bytes after such a start tag,
-documents cut right after a start tag, end tag, comment, processing
-instruction, CDATA section or reference or inside their closing tags,
-constructs after the root, end tags with bad syntax or names of 256 bytes or
-more, and elements whose start tag breaks a rule (a repeated attribute, 33
-attributes, a name of 256 bytes or bad syntax). Every drawn document is followed by a good one. The pairs are sent
-with input holes and output backpressure, then back to back without idle
-cycles on a query set without wildcards, then with the output held back most
-of the time, and then with ``DOC_LIMIT`` set to 384 and each document padded
-so that the limit falls in its closing tags. The test then cuts a short
-document at every byte of its closing tags, for a known and an unknown name
-of each length, and resets the block 12 times between the start of a chain's
-closing tags and 48 cycles after its last beat, holding ``rst_n`` low for 1 to
-10 cycles when the source has no idle cycles and for 10 cycles otherwise. After each reset it sends the
-same document again, every other time offered in the first cycle after the
-release, and then a drawn document and a good one. Every result is compared
-with the model, and the test prints the results it reached by status and code
-and the constructions it drew. It fails when no document reached OK,
-MISMATCH, EOF, SYNTAX, ROOT, NAMELEN or DEPTH. It checks results only and
-measures no customer target. In ``make test TEST_ONLY=top_stress_end`` the
-large build checked 4,860 documents in 67 s and the small build 5,349 in 45 s,
-and every result agreed with the model. With ``+GX_END_DUMP=file`` it writes every query
-set and document in the lines of a case file, so that you can replay one with
-the ``cases`` test.
+eight-byte boundary, or gives it a neighbouring known name, the enclosing
+element's name or a name of equal length and CRC-32C. It also sends chains
+that close all at once up to the depth limit and one level past it, some below
+a start tag of 24 to 32 attributes with satisfied predicates, documents that
+end a few bytes after such a start tag, documents cut right after a start tag,
+end tag, comment, processing instruction, CDATA section or reference or inside
+their closing tags, constructs after the root, end tags with bad syntax or
+names of 256 bytes or more, and elements whose start tag breaks a rule (a
+repeated attribute, 33 attributes, a name of 256 bytes or bad syntax). Every
+drawn document is followed by a good one. The pairs are sent with input holes
+and output backpressure, then back to back without idle cycles on a query set
+without wildcards, then with the output held back most of the time, and then
+with ``DOC_LIMIT`` set to 384 and each document padded so that the limit falls
+in its closing tags. The test then cuts a short document at every byte of its
+closing tags, for a known and an unknown name of each length. It sets
+``DRAIN`` 12 times between the start of a chain's closing tags and about 40
+cycles after its last beat, and fails when ``DRAINED`` is read set before the
+chain's result has left. It then resets the block 12 times between the start
+of a chain's closing tags and 48 cycles after its last beat, holding ``rst_n``
+low for 1 to 10 cycles when the source has no idle cycles and for 10 cycles
+otherwise. After each reset it sends the same document again, every other time
+offered in the first cycle after the release, and then a drawn document and a
+good one. Every result is compared with the model, and the test prints the
+results it reached by status and code and the constructions it drew. It fails
+when no document reached OK, MISMATCH, EOF, SYNTAX, ROOT, NAMELEN or DEPTH. It
+checks results only and measures no customer target. In ``make test
+TEST_ONLY=top_stress_end`` the large build checked 4,884 documents in 56 s and
+the small build 5,373 in 30 s, and every result agreed with the model. With
+``+GX_END_DUMP=file`` the test writes every query set and document in the
+lines of a case file, so that you can replay one with the ``cases`` test.
 
 The case files in ``dv/tests/cases`` each hold one query set, one document and
 the result the specification gives. Their format is described in the

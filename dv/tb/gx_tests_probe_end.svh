@@ -58,6 +58,8 @@ class gx_probe_end_tests;
   int dump_file;
   int resets;
   int resets_before_result;
+  int drains;
+  int drains_before_result;
 
   string start_chars = "ABCDEFGHIJKLMNOPQRSTUVWXYZabcdefghijklmnopqrstuvwxyz_:";
   string rest_chars = "ABCDEFGHIJKLMNOPQRSTUVWXYZabcdefghijklmnopqrstuvwxyz_:0123456789.-";
@@ -97,6 +99,7 @@ class gx_probe_end_tests;
     int pairs = arg("GX_DOCS", env.small_build ? 400 : 300);
     int sweeps = arg("GX_SWEEPS", 20);
     int reset_count = arg("GX_RESETS", 12);
+    int drain_count = arg("GX_DRAINS", 12);
     string dump_name;
     if (name != "stress_end") begin
       fail($sformatf("no end path test named %s", name));
@@ -132,8 +135,11 @@ class gx_probe_end_tests;
     // Cut short documents at every byte of their closing tags
     tlast_sweeps(sweeps);
 
-    // Reset while closing tags and document ends are in flight
+    // Set DRAIN while closing tags and document ends are in flight
     load(queries);
+    for (int i = 0; i < drain_count; i++) drain_in_end(i);
+
+    // Reset while closing tags and document ends are in flight
     for (int i = 0; i < reset_count; i++) reset_in_end(i);
 
     report();
@@ -1085,20 +1091,9 @@ class gx_probe_end_tests;
     env.model.doc_limit = 16777216;
   endtask
 
-  // Reset a random number of cycles after a document's closing tags start, then check the same
-  // document and a bad and a good one after it
-  task reset_in_end(int index);
+  // A chain, well-formed, with one end tag changed or cut in its last end tag
+  function gx_bytes_t draw_chain(output string how, output int tail);
     gx_end_doc d;
-    gx_bytes_t doc;
-    string how;
-    int tail;
-    int span;
-    int delay;
-    int bytes_per_cycle = env.small_build ? 1 : 4;
-    longint unsigned sent_before;
-    int guard = 0;
-    bit owed;
-    env.wait_results();
     cur = new();
     cur.depth = 0;
     chain(rng.between(4, env.small_build ? 24 : 48), 0, rng.chance(50));
@@ -1107,17 +1102,71 @@ class gx_probe_end_tests;
     tail = d.tail_start();
     case (rng.below(3))
       0: begin
-        doc = d.bytes;
         how = "well-formed";
+        return d.bytes;
       end
-      1: doc = mismatch(d, how);
+      1: return mismatch(d, how);
       default: begin
+        gx_bytes_t doc = d.bytes;
         int drop = 1 + rng.below(6);
-        doc = d.bytes;
         repeat (drop) void'(doc.pop_back());
         how = $sformatf("cut %0d bytes before the end of its last end tag", drop);
+        return doc;
       end
     endcase
+  endfunction
+
+  // Wait until the source has sent the given bytes of the document just queued, then a delay
+  task wait_sent(longint unsigned sent_before, int bytes, int delay);
+    int guard = 0;
+    while (env.driver.bytes_sent < sent_before + bytes && guard++ < 1000000)
+      @(posedge env.ctl.clk);
+    repeat (delay) @(posedge env.ctl.clk);
+  endtask
+
+  // Set DRAIN a random number of cycles after a document's closing tags start. DRAINED must not
+  // be read set before the document's result has left.
+  task drain_in_end(int index);
+    string how;
+    int tail;
+    gx_bytes_t doc;
+    int delay;
+    longint unsigned sent_before;
+    int bytes_per_cycle = env.small_build ? 1 : 4;
+    env.wait_results();
+    doc = draw_chain(how, tail);
+    if (index % 2 == 0) env.driver.set_stimulus(0, 0, 0, 0);
+    else env.driver.set_stimulus(30, 10, 5, 0);
+    env.monitor.backpressure_percent = index % 3 == 0 ? 60 : 0;
+    delay = rng.below((doc.size() - tail) / bytes_per_cycle + 40);
+    sent_before = env.driver.bytes_sent;
+    void'(send(doc, $sformatf("drain %0d: %s, DRAIN set %0d cycles into its closing tags", index,
+                              how, delay)));
+    wait_sent(sent_before, tail, delay);
+    if (env.scoreboard.outstanding() > 0) drains_before_result++;
+    env.drain();
+    if (env.scoreboard.outstanding() != 0 || !env.driver.idle())
+      fail($sformatf("drain %0d: DRAINED read set with %0d results owed", index,
+                     env.scoreboard.outstanding()));
+    env.enable();
+    void'(send(draw_good(1).bytes, $sformatf("drain %0d: good after it", index)));
+    drains++;
+  endtask
+
+  // Reset a random number of cycles after a document's closing tags start, then check the same
+  // document and a bad and a good one after it
+  task reset_in_end(int index);
+    gx_bytes_t doc;
+    string how;
+    int tail;
+    int span;
+    int delay;
+    int hold;
+    int bytes_per_cycle = env.small_build ? 1 : 4;
+    longint unsigned sent_before;
+    bit owed;
+    env.wait_results();
+    doc = draw_chain(how, tail);
     if (index % 2 == 0) env.driver.set_stimulus(0, 0, 0, 0);
     else env.driver.set_stimulus(30, 10, 5, 0);
     env.monitor.backpressure_percent = index % 3 == 0 ? 50 : 0;
@@ -1128,18 +1177,17 @@ class gx_probe_end_tests;
                               index, how, delay)));
     if (index % 2 == 0)
       void'(send(draw_good(1).bytes, $sformatf("reset %0d: queued behind it", index)));
-    while (env.driver.bytes_sent < sent_before + tail && guard++ < 1000000)
-      @(posedge env.ctl.clk);
-    repeat (delay) @(posedge env.ctl.clk);
+    wait_sent(sent_before, tail, delay);
     owed = env.scoreboard.outstanding() > 0;
     if (owed) resets_before_result++;
-    $display("[%0d] reset %0d: %0d of %0d bytes taken, closing tags from byte %0d, result %s",
-             env.ctl.cycle, index, env.driver.bytes_sent - sent_before, doc.size(), tail,
-             owed ? "still owed" : "already out");
     // Hold rst_n low for 1 to 10 cycles while the source has no idle cycles. The driver notices
     // a reset only while it offers a beat, so a pulse shorter than its pauses would leave it
     // sending the rest of the document after the release.
-    reset_pulse(index % 2 == 0 ? rng.between(1, 10) : 10);
+    hold = index % 2 == 0 ? rng.between(1, 10) : 10;
+    $display("[%0d] reset %0d: %0d of %0d bytes taken, closing tags from byte %0d, result %s, rst_n low for %0d cycles",
+             env.ctl.cycle, index, env.driver.bytes_sent - sent_before, doc.size(), tail,
+             owed ? "still owed" : "already out", hold);
+    reset_pulse(hold);
     resets++;
     while (env.driver.busy) @(posedge env.ctl.clk);
     env.driver.set_stimulus(0, 0, 0, 0);
@@ -1170,6 +1218,8 @@ class gx_probe_end_tests;
     string missing = "";
     $display("stress_end: %0d documents sent, %0d results agreed with the model, %0d resets (%0d with the result still owed)",
              sent, env.scoreboard.passed, resets, resets_before_result);
+    $display("stress_end: DRAIN set %0d times in closing tags, %0d of them with the result still owed",
+             drains, drains_before_result);
     foreach (reached[key]) $display("  result %s: %0d", key, reached[key]);
     foreach (drawn[key]) $display("  drawn %s: %0d", key, drawn[key]);
 
