@@ -229,16 +229,17 @@ cycles after its last beat, and fails when ``DRAINED`` is read set before the
 chain's result has left. It then resets the block 12 times between the start
 of a chain's closing tags and about 48 cycles after its last beat, holding
 ``rst_n`` low for 1 to 10 cycles when the source has no idle cycles and for 10
-cycles otherwise. After each reset it sends the same document again, every other time
-offered in the first cycle after the release, and then a drawn document and a
-good one. Every result is compared with the model, and the test prints the
-results it reached by status and code and the constructions it drew. It fails
-when no document reached OK, MISMATCH, EOF, SYNTAX, ROOT, NAMELEN or DEPTH. It
-checks results only and measures no customer target. In ``make test
-TEST_ONLY=top_stress_end`` the large build checked 4,884 documents in 56 s and
-the small build 5,373 in 30 s, and every result agreed with the model. With
-``+GX_END_DUMP=file`` the test writes every query set and document in the
-lines of a case file, so that you can replay one with the ``cases`` test.
+cycles otherwise. After each reset it sends the same document again, every
+other time offered in the first cycle after the release, and then a drawn
+document and a good one. Every result is compared with the model, and the test
+prints the results it reached by status and code and the constructions it
+drew. It fails when no document reached OK, MISMATCH, EOF, SYNTAX, ROOT,
+NAMELEN or DEPTH. It checks results only and measures no customer target. In
+``make test TEST_ONLY=top_stress_end`` the large build checked 4,884 documents
+in 56 s and the small build 5,373 in 30 s, and every result agreed with the
+model. With ``+GX_END_DUMP=file`` the test writes every query set and document
+in the lines of a case file, so that you can replay one with the ``cases``
+test.
 
 The case files in ``dv/tests/cases`` each hold one query set, one document and
 the result the specification gives. Their format is described in the
