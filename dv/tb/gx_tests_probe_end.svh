@@ -29,6 +29,10 @@ class gx_end_doc;
   endfunction
 endclass
 
+class gx_end_names;
+  string names[$];
+endclass
+
 class gx_probe_end_tests;
   gx_env env;
   gx_rng rng;
@@ -43,6 +47,9 @@ class gx_probe_end_tests;
   string near_longer[string];
   string near_shorter[string];
   string twin[string];
+  gx_end_names neighbours[string];
+  string neighbour_names[$];
+  bit [31:0] bucket_masks[2];
   bit name_used[string];
   gx_query queries[$];
   gx_query named_queries[$];
@@ -70,6 +77,10 @@ class gx_probe_end_tests;
     this.env = env;
     this.seed = seed;
     rng = new(seed ^ 32'h5EED_E7D0);
+
+    // CRC bits of the tag and the bucket in each bank of the name hash
+    if (env.sizes.name_bucket_bits == 8) bucket_masks = '{32'hFFC0_00FF, 32'hFFC0_FF00};
+    else bucket_masks = '{32'hFFC0_07FF, 32'hFFFF_F800};
   endfunction
 
   static task start(gx_env env, string name);
@@ -184,32 +195,38 @@ class gx_probe_end_tests;
     return t;
   endfunction
 
-  // A different name of the same length and CRC-32C, made by changing the case of letters.
-  // The CRC of names of one length is affine in their bits, so the letters are eliminated in
-  // random order until the CRC change of one is the sum of those of earlier ones, and that set
-  // is flipped. Returns "" when the name holds fewer than 40 letters.
-  function string crc_twin(string s);
+  // A different name of the same length whose CRC-32C agrees with that of s on the bits of
+  // mask and, unless mask is all ones, differs elsewhere. It changes the case of letters. The
+  // CRC of names of one length is affine in their bits, so the letters are eliminated in random
+  // order until the CRC change of one is, on the mask, the sum of those of earlier ones, and that
+  // set is flipped. Returns "" when the name holds too few letters.
+  function string crc_neighbour(string s, bit [31:0] mask);
     int letters[$];
     bit [31:0] basis[32];
     bit [255:0] combination[32];
-    bit [31:0] base = gx_model::crc32c(s);
-    bit [255:0] flips = '0;
-    string t = "";
+    bit [31:0] base = name_crc(s);
+    bit [31:0] change_at[];
+    bit [31:0] change = 32'h20;
+
+    // Find the CRC change of a case flip at every byte, from the last byte back
+    change_at = new[s.len()];
+    repeat (8) change = change[0] ? ((change >> 1) ^ 32'h82F6_3B78) : (change >> 1);
+    for (int i = s.len() - 1; i >= 0; i--) begin
+      change_at[i] = change;
+      repeat (8) change = change[0] ? ((change >> 1) ^ 32'h82F6_3B78) : (change >> 1);
+    end
+
     for (int i = 0; i < s.len(); i++)
       if ((s[i] | 8'h20) >= "a" && (s[i] | 8'h20) <= "z") letters.push_back(i);
-    if (letters.size() < 40) return "";
+    if (letters.size() < $countones(mask) + 8) return "";
     shuffle(letters);
     foreach (basis[b]) begin
       basis[b] = '0;
       combination[b] = '0;
     end
     foreach (letters[k]) begin
-      string flipped = "";
-      bit [31:0] column;
+      bit [31:0] column = change_at[letters[k]] & mask;
       bit [255:0] used = '0;
-      for (int i = 0; i < s.len(); i++)
-        flipped = {flipped, i == letters[k] ? string'(s[i] ^ 8'h20) : string'(s[i])};
-      column = gx_model::crc32c(flipped) ^ base;
       used[k] = 1'b1;
       for (int b = 31; b >= 0; b--) begin
         if (!column[b]) continue;
@@ -221,19 +238,27 @@ class gx_probe_end_tests;
         column ^= basis[b];
         used ^= combination[b];
       end
+
+      // Flip the dependent set, and keep looking when it gives the CRC of s on every bit
       if (column == 0) begin
-        flips = used;
-        break;
+        string t = "";
+        bit [31:0] change;
+        for (int i = 0; i < s.len(); i++) begin
+          bit flip = 0;
+          foreach (letters[j]) if (letters[j] == i && used[j]) flip = 1;
+          t = {t, flip ? string'(s[i] ^ 8'h20) : string'(s[i])};
+        end
+        change = name_crc(t) ^ base;
+        if ((change & mask) != 0 || t == s) $fatal(1, "no CRC-32C neighbour of %s", s);
+        if (mask == '1 || change != 0) return t;
       end
     end
-    if (flips == 0) return "";
-    for (int i = 0; i < s.len(); i++) begin
-      bit flip = 0;
-      foreach (letters[k]) if (letters[k] == i && flips[k]) flip = 1;
-      t = {t, flip ? string'(s[i] ^ 8'h20) : string'(s[i])};
-    end
-    if (gx_model::crc32c(t) != base || t == s) $fatal(1, "no CRC-32C twin of %s", s);
-    return t;
+    return "";
+  endfunction
+
+  // CRC-32C of a name's bytes
+  function bit [31:0] name_crc(string s);
+    return gx_crc32c(gx_string_bytes(s));
   endfunction
 
   // Whether a name ends on a whole character
@@ -305,7 +330,7 @@ class gx_probe_end_tests;
       foreach (unknown_names[k])
       if (unknown_names[k].len() >= 40) long_names.push_back(unknown_names[k]);
       foreach (long_names[k]) begin
-        string t = crc_twin(long_names[k]);
+        string t = crc_neighbour(long_names[k], '1);
         if (t != "" && !name_used.exists(t)) begin
           name_used[t] = 1;
           twin[long_names[k]] = t;
@@ -314,10 +339,27 @@ class gx_probe_end_tests;
         end
       end
     end
+
+    // Give the known names of 32 bytes or more unknown neighbours that share their tag and one
+    // of their buckets, so that a name with such a neighbour is ambiguous in one bank
+    foreach (known_names[k]) begin
+      if (known_names[k].len() < 32) continue;
+      foreach (bucket_masks[bank]) begin
+        string t = crc_neighbour(known_names[k], bucket_masks[bank]);
+        if (t != "" && !name_used.exists(t)) begin
+          name_used[t] = 1;
+          if (!neighbours.exists(known_names[k])) neighbours[known_names[k]] = new();
+          neighbours[known_names[k]].names.push_back(t);
+          if (!neighbours.exists(t)) neighbours[t] = new();
+          neighbours[t].names.push_back(known_names[k]);
+          neighbour_names.push_back(t);
+        end
+      end
+    end
     for (int length = 2; length <= 7; length++) unknown_names.push_back(random_name(length, 0));
-    $display("[%0d] names: %0d known (%0d of 9 bytes or fewer), %0d unknown, %0d CRC-32C twins",
+    $display("[%0d] names: %0d known (%0d of 9 bytes or fewer), %0d unknown, %0d CRC-32C twins, %0d bucket neighbours",
              env.ctl.cycle, known_names.size(), short_names.size(), unknown_names.size(),
-             twin.size() / 2);
+             twin.size() / 2, neighbour_names.size());
   endfunction
 
   // Queries on every known name, with wildcards, or with named steps alone so that many
@@ -366,10 +408,13 @@ class gx_probe_end_tests;
   function string pick_name(bit short_only);
     if (short_only && rng.chance(10)) return $sformatf("p%0d", rng.below(10));
     if (short_only) return short_names[rng.below(short_names.size())];
-    case (rng.below(11))
+    case (rng.below(12))
       0, 1, 2, 3, 4: return known_names[rng.below(known_names.size())];
       5, 6, 7: return unknown_names[rng.below(unknown_names.size())];
       8: return $sformatf("p%0d", rng.below(10));
+      9:
+      if (neighbour_names.size() > 0) return neighbour_names[rng.below(neighbour_names.size())];
+      else return short_names[0];
       default: return short_names[rng.below(short_names.size())];
     endcase
   endfunction
@@ -705,10 +750,15 @@ class gx_probe_end_tests;
     end
     name = d.etag_name[k];
     length = name.len();
-    case (twin.exists(name) && rng.chance(30) ? 9 : rng.below(9))
+    case (twin.exists(name) && rng.chance(30) ? 9 :
+          (neighbours.exists(name) && rng.chance(30) ? 10 : rng.below(9)))
       9: begin
         mode = "CRC-32C twin";
         other = twin[name];
+      end
+      10: begin
+        mode = "bucket neighbour";
+        other = neighbours[name].names[rng.below(neighbours[name].names.size())];
       end
       0, 1: begin
         mode = "last byte";
@@ -936,7 +986,40 @@ class gx_probe_end_tests;
   task load(gx_query set[$]);
     env.load_queries(set);
     dump_set(set);
+    count_ambiguous();
   endtask
+
+  // Count the bucket neighbours that an entry of the loaded image makes ambiguous, by its tag
+  // and length in one of their two buckets
+  function void count_ambiguous();
+    int width = env.sizes.name_entry_w;
+    int bits = env.sizes.name_bucket_bits;
+    int found = 0;
+    bit [511:0] bucket[2][int];
+    foreach (env.compiler.entries[i])
+    if (env.compiler.entries[i].sel inside {GX_SEL_NAME_HASH0, GX_SEL_NAME_HASH0 + 1})
+      bucket[env.compiler.entries[i].sel][env.compiler.entries[i].addr] = env.compiler.entries[i].data;
+    foreach (neighbour_names[n]) begin
+      bit [31:0] c = name_crc(neighbour_names[n]);
+      int address[2];
+      bit hit = 0;
+      address[0] = c & ((1 << bits) - 1);
+      address[1] = (c >> bits) & ((1 << bits) - 1);
+      for (int bank = 0; bank < 2; bank++) begin
+        if (!bucket[bank].exists(address[bank])) continue;
+        for (int k = 0; k < 4; k++) begin
+          bit [511:0] entry = bucket[bank][address[bank]] >> (k * width);
+          if (entry[0] && entry[10:1] == c[31:22] && entry[18:11] == neighbour_names[n].len())
+            hit = 1;
+        end
+      end
+      found += hit;
+    end
+    $display("[%0d] %0d of %0d bucket neighbours are ambiguous in the loaded image", env.ctl.cycle,
+             found, neighbour_names.size());
+    if (neighbour_names.size() > 0 && found == 0)
+      fail("no bucket neighbour is ambiguous in the loaded image");
+  endfunction
 
   // Draw one bad or good document
   function gx_bytes_t draw_doc(output string how);
