@@ -210,16 +210,20 @@ bytes, because the name store is compared eight bytes a cycle. It changes one
 end tag at any level, the root included, in its last byte, in a middle byte
 near an eight-byte boundary or in length by one, cuts or extends it at an
 eight-byte boundary, or gives it a neighbouring known name, the enclosing
-element's name or a name of equal length and CRC-32C. It also sends chains
-that close all at once up to the depth limit and one level past it, some below
-a start tag of 24 to 32 attributes with satisfied predicates, documents that
-end a few bytes after such a start tag, documents cut right after a start tag,
-end tag, comment, processing instruction, CDATA section or reference or inside
-their closing tags, constructs after the root, end tags with bad syntax or
-names of 256 bytes or more, and elements whose start tag breaks a rule (a
-repeated attribute, 33 attributes, a name of 256 bytes or bad syntax). Every
-drawn document is followed by a good one. The pairs are sent with input holes
-and output backpressure, then back to back without idle cycles on a query set
+element's name, a name of equal length and CRC-32C, or an unknown name that
+shares the tag, length and one bucket of a known name, so that it is ambiguous
+in the name hash. The test counts how many of these neighbours the loaded
+image makes ambiguous and fails when none is. The names of equal CRC-32C
+differ only in the case of letters. It also sends chains that close all at
+once up to the depth limit and one level past it, some below a start tag of 24
+to 32 attributes with satisfied predicates, documents that end a few bytes
+after such a start tag, documents cut right after a start tag, end tag,
+comment, processing instruction, CDATA section or reference or inside their
+closing tags, constructs after the root, end tags with bad syntax or names of
+256 bytes or more, and elements whose start tag breaks a rule (a repeated
+attribute, 33 attributes, a name of 256 bytes or bad syntax). Every drawn
+document is followed by a good one. The pairs are sent with input holes and
+output backpressure, then back to back without idle cycles on a query set
 without wildcards, then with the output held back most of the time, and then
 with ``DOC_LIMIT`` set to 384 and each document padded so that the limit falls
 in its closing tags. The test then cuts a short document at every byte of its
