@@ -239,11 +239,11 @@ document and a good one. Every result is compared with the model, and the test
 prints the results it reached by status and code and the constructions it
 drew. It fails when no document reached OK, MISMATCH, EOF, SYNTAX, ROOT,
 NAMELEN or DEPTH. It checks results only and measures no customer target. In
-``make test TEST_ONLY=top_stress_end`` the large build checked 4,884 documents
-in 56 s and the small build 5,373 in 30 s, and every result agreed with the
-model. With ``+GX_END_DUMP=file`` the test writes every query set and document
-in the lines of a case file, so that you can replay one with the ``cases``
-test.
+``make test TEST_ONLY=top_stress_end`` the large build checked 4,857 documents
+in 102 s and the small build 5,344 in 55 s, on a shared machine with a load
+average of about 30, and every result agreed with the model. With
+``+GX_END_DUMP=file`` the test writes every query set and document in the
+lines of a case file, so that you can replay one with the ``cases`` test.
 
 The case files in ``dv/tests/cases`` each hold one query set, one document and
 the result the specification gives. Their format is described in the
