@@ -582,6 +582,8 @@ module tb_model;
     check(gx_model::crc32c("123456789") == 32'hE3069283, "CRC-32C check value");
     check(gx_model::crc32c("collisionnamewithmanylettersforflips") == gx_model::crc32c(
           "CollISIOnNAmEWIthmANyLETTeRsforfLips"), "CRC-32C collision pair");
+    check(gx_model::crc32c($sformatf("a%c%cb", 8'hC3, 8'hA9)) == 32'hC5CE3C5B,
+          "CRC-32C of bytes above 0x7F");
   endtask
 
   initial begin

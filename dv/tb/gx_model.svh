@@ -192,7 +192,7 @@ class gx_model;
   static function int unsigned crc32c(string s);
     int unsigned c = 32'hFFFFFFFF;
     for (int i = 0; i < s.len(); i++) begin
-      c ^= 32'(s[i]);
+      c ^= {24'd0, s[i]};
       for (int k = 0; k < 8; k++) c = c[0] ? ((c >> 1) ^ 32'h82F63B78) : (c >> 1);
     end
     return ~c;
