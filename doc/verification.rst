@@ -232,8 +232,8 @@ closing tags, for a known and an unknown name of each length. It sets
 cycles after its last beat, and fails when ``DRAINED`` is read set before the
 chain's result has left. It then resets the block 12 times between the start
 of a chain's closing tags and about 48 cycles after its last beat, holding
-``rst_n`` low for 1 to 10 cycles when the source has no idle cycles and for 10
-cycles otherwise. After each reset it sends the same document again, every
+``rst_n`` low for 1 to 10 cycles, with and without idle cycles at the
+source. After each reset it sends the same document again, every
 other time offered in the first cycle after the release, and then a drawn
 document and a good one. Every result is compared with the model, and the test
 prints the results it reached by status and code and the constructions it

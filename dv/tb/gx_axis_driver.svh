@@ -47,6 +47,7 @@ class gx_axis_driver;
   longint unsigned first_cycle;
   longint unsigned last_cycle;
   bit busy;
+  int unsigned resets_before_doc;
   gx_doc_item current;
   int current_sent;
 
@@ -113,6 +114,7 @@ class gx_axis_driver;
     int beat = 0;
     bit done = 0;
     bit exact = item.layout.size() > 0;
+    int unsigned resets_before = ctl.resets;
     while (!done) begin
       bit [31:0] data = $urandom;
       bit [3:0] keep;
@@ -123,6 +125,9 @@ class gx_axis_driver;
         vif.tvalid <= 1'b0;
         repeat ($urandom_range(max_idle, 1)) @(posedge vif.clk);
       end
+
+      // Drop the rest of the document after a reset that came during a pause
+      if (ctl.resets != resets_before) break;
 
       // Fill the kept lanes, or send a beat without bytes
       if (exact) begin
@@ -191,10 +196,11 @@ class gx_axis_driver;
         current = item;
         current_sent = 0;
         busy = 1;
+        resets_before_doc = ctl.resets;
         drive_doc(item);
 
         // Restart at a document boundary after a reset of the block, dropping the queue
-        if (ctl.rst_n !== 1'b1) pending.delete();
+        if (ctl.rst_n !== 1'b1 || ctl.resets != resets_before_doc) pending.delete();
         busy = 0;
         if (chance(gap_percent) || pending.size() == 0) vif.tvalid <= 1'b0;
         if (beat_period > 1 && ctl.rst_n === 1'b1) begin

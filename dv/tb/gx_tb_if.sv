@@ -6,8 +6,14 @@ interface gx_ctl_if (
   logic rst_n;
   longint unsigned cycle;
 
+  int unsigned resets;
+
   initial cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Count resets, so that a source can see one that began and ended while it paused
+  initial resets = 0;
+  always @(negedge rst_n) resets <= resets + 1;
 endinterface
 
 interface gx_axis_in_if (

@@ -1263,10 +1263,8 @@ class gx_probe_end_tests;
     wait_sent(sent_before, tail, delay);
     owed = env.scoreboard.outstanding() > 0;
     if (owed) resets_before_result++;
-    // Hold rst_n low for 1 to 10 cycles while the source has no idle cycles. The driver notices
-    // a reset only while it offers a beat, so a pulse shorter than its pauses would leave it
-    // sending the rest of the document after the release.
-    hold = index % 2 == 0 ? rng.between(1, 10) : 10;
+    // Hold rst_n low for 1 to 10 cycles
+    hold = rng.between(1, 10);
     $display("[%0d] reset %0d: %0d of %0d bytes taken, closing tags from byte %0d, result %s, rst_n low for %0d cycles",
              env.ctl.cycle, index, env.driver.bytes_sent - sent_before, doc.size(), tail,
              owed ? "still owed" : "already out", hold);
