@@ -21,6 +21,8 @@ empty: mode bmc
 empty: depth 17
 cover: mode cover
 cover: depth 30
+cover: skip 25
+cover: vcd off
 
 [engines]
 order: abc pdr
