@@ -78,6 +78,7 @@ def list_proofs():
                 "task": task,
                 "mode": task_option(options, task, "mode") or "?",
                 "depth": task_option(options, task, "depth") or "20",
+                "skip": task_option(options, task, "skip"),
                 "engine": ", ".join(task_lines(sections.get("engines", []), task)) or "?",
             })
     return proofs
@@ -96,9 +97,26 @@ def load_known(path):
     return known
 
 
+def load_times(path):
+    # One proof name a line with its measured run time in seconds
+    times = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                line = line.split("#", 1)[0].strip()
+                if not line:
+                    continue
+                words = line.split()
+                if len(words) != 2 or not re.fullmatch(r"\d+(\.\d*)?", words[1]):
+                    raise ValueError(f"{os.path.basename(path)}:{number}: cannot read '{line}'")
+                times[words[0]] = float(words[1])
+    return times
+
+
 def describe(proof):
     if proof["mode"] in ("bmc", "cover"):
-        return f"{proof['mode']} depth {proof['depth']}"
+        checked = f" from step {proof['skip']}" if proof["skip"] else ""
+        return f"{proof['mode']} depth {proof['depth']}{checked}"
     if proof["mode"] == "prove":
         return "prove, unbounded"
     return proof["mode"]
@@ -163,9 +181,20 @@ def main():
         return 1
     proofs = [proof for proof in proofs if (not args.names or proof["name"] in args.names)
               and re.search(args.only, proof["name"])]
+
+    # Start the longest proofs first, so that the run ends about when its longest proof does.
+    # A proof without a measured time goes first, because it may be long.
+    try:
+        times = load_times(os.path.join(HERE, "proof_times.list"))
+    except ValueError as error:
+        print(f"formal: {error}")
+        print("0 passed, 1 failed")
+        return 1
+    proofs.sort(key=lambda proof: -times.get(proof["name"], float("inf")))
+
     if args.list:
         for proof in proofs:
-            print(f"{proof['name']:<20} {describe(proof):<18} {proof['sby']}")
+            print(f"{proof['name']:<20} {describe(proof):<28} {proof['sby']}")
         return 0
     if not proofs:
         print("formal: no proof matched")
@@ -194,7 +223,7 @@ def main():
             passed += good
             failed += not good and not listed
             known_seen += listed
-            line = f"{verdict:<8} {proof['name']:<20} {describe(proof):<18} {seconds:7.1f} s"
+            line = f"{verdict:<8} {proof['name']:<20} {describe(proof):<28} {seconds:7.1f} s"
             if not good:
                 line += f"  log {os.path.relpath(log_path, ROOT)}"
             if listed:
