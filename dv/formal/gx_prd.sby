@@ -10,6 +10,8 @@ match: mode bmc
 match: depth 20
 cover: mode cover
 cover: depth 16
+cover: skip 15
+cover: vcd off
 
 [engines]
 events: abc bmc3
