@@ -9,6 +9,8 @@ etag: mode bmc
 etag: depth 13
 cover: mode cover
 cover: depth 20
+cover: skip 11
+cover: vcd off
 
 [engines]
 prove: abc pdr
