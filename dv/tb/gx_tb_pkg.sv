@@ -17,5 +17,6 @@ package gx_tb_pkg;
   `include "gx_tests_ctl.svh"
   `include "gx_tests_loop.svh"
   `include "gx_tests_stream.svh"
+  `include "gx_tests_probe_loop.svh"
   `include "gx_tests.svh"
 endpackage

@@ -66,6 +66,7 @@ class gx_tests;
       gx_loop_tests::dispatch(env, name);
       "stream_overflow", "stream_dedup", "stream_cut", "stream_reset", "stream_shapes":
       gx_stream_tests::start(env, name);
+      "stress_loop": gx_probe_loop_tests::start(env, name);
       default: env.scoreboard.note_failure($sformatf("no test named %s", name));
     endcase
     env.finish();
