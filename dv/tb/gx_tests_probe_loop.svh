@@ -1,5 +1,7 @@
 // Step loop stress test
 
+typedef class gx_tests;
+
 // Documents and query sets that load the step loop
 class gx_loop_stress_gen;
   gx_rng rng;
@@ -804,11 +806,46 @@ class gx_probe_loop_tests extends gx_loop_tests;
     send_round(docs, labels);
   endtask
 
+  // Replay the reduced failures of this test, one query set and document per file, in name
+  // order, so that a file can follow the document it needs ahead of it
+  task directed_cases();
+    string dir = "dv/tests/cases/stress_loop";
+    string list_file = $sformatf("build/gx_stress_loop_cases_%0d.txt", seed);
+    string files[$];
+    string line;
+    string loaded_text = "";
+    bit have_set = 0;
+    int replayed = 0;
+    int fd;
+    gx_tests runner = new(env, seed);
+    if ($system($sformatf("mkdir -p build && ls -1 %s/*.case > %s", dir, list_file)) != 0) begin
+      fail($sformatf("no case files in %s", dir));
+      return;
+    end
+    fd = $fopen(list_file, "r");
+    while ($fgets(line, fd)) begin
+      line = runner.chomp(line);
+      if (line != "") files.push_back(line);
+    end
+    $fclose(fd);
+    env.driver.set_stimulus(0, 0, 0, 0);
+    env.monitor.backpressure_percent = 0;
+    foreach (files[i]) begin
+      bit ran;
+      runner.run_case(files[i], loaded_text, have_set, ran);
+      if (ran) replayed++;
+    end
+    env.wait_results();
+    $display("[%0d] %0d of %0d reduced cases replayed, the others are for the other build: %0d passed, %0d failed so far",
+             env.ctl.cycle, replayed, files.size(), env.scoreboard.passed, env.scoreboard.failed);
+  endtask
+
   task stress(string name);
     int round_count = arg("GX_SETS", 16);
     string themes[5] = '{"runs", "mix", "spread", "fanout", "limits"};
     if (!$value$plusargs("GX_SEED=%d", seed)) seed = 1;
     gen = new(seed * 7919 + 17, env.sizes);
+    if (arg("GX_DIRECTED", 1) != 0) directed_cases();
     for (rounds = 0; rounds < round_count; rounds++) begin
       theme = themes[rounds % 5];
       if (rounds >= 5 && gen.rng.chance(40)) theme = themes[gen.rng.below(4)];
