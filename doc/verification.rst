@@ -55,7 +55,8 @@ The classes sit in ``dv/tb`` and are compiled as one package.
      - Generate documents, mutants and query sets
    * - ``gx_tests``
      - ``gx_tests.svh``, ``gx_tests_corner.svh``, ``gx_tests_ctl.svh``,
-       ``gx_tests_loop.svh``, ``gx_tests_stream.svh``
+       ``gx_tests_loop.svh``, ``gx_tests_stream.svh``,
+       ``gx_tests_probe_loop.svh``
      - The tests
 
 The model evaluates every document from the specification alone. Where the
@@ -199,6 +200,10 @@ Tests
      - ``DRAIN`` set while the source pauses inside a document and while
        results are owed, a paced source with short pauses, and the gap
        between back-to-back short documents
+   * - ``stress_loop``
+     - Random query sets and documents that load the step loop, dedup,
+       spread states and the active-state and depth limits, reloaded
+       between rounds (see Step loop stress below)
 
 The case files in ``dv/tests/cases`` each hold one query set, one document and
 the result the specification gives. Their format is described in the
@@ -311,6 +316,38 @@ The review cases are covered as follows:
 * R23: in ``loop_review``, ``<r><a><x p1='1' ... p32='1'/></a><s/></r>``
   under ``/r/a/x[@pi='1']``, ``/r/a//x[@pi='1']`` and ``/r/s``, with the
   steps of x and s checked against their bound of 17.
+
+Step loop stress
+----------------
+
+``stress_loop`` draws a new query set and image for every round, loads it
+through the drain handshake and sends the round's documents with random
+``tkeep`` holes, empty beats, idle cycles and output backpressure, or with
+none of these in a quarter of the rounds. The rounds rotate through five
+kinds. Runs of one name put ``//a//a``, ``//a//b``, ``//*//a``, ``/a/*/*``
+and random paths over three or four names against nesting up to the depth
+limit. Mixes draw up to 400 queries (large) or 120 (small) over three to six
+names, half of whose steps are ``//`` and a third ``*``, for large sets with
+many duplicates. Spread rounds put up to 31 predicates and the values of a
+pool on one element and its wildcard, so that their states are spread over
+the banks, and write the values with character and entity references, tabs,
+line ends and lengths of 32 and 33 bytes, up to 32 attributes to an element.
+Fan-out rounds give the root up to 300 children (large) or 120 (small), most
+of them empty, with siblings right after wide steps. Limit rounds search a
+path of ``//t<i>//c`` steps whose sets fill the active-state entries
+exactly, pass them by one element and by a parent whose first children
+stream from it, fill them again after each, and reach and pass the depth
+limit and 32 attributes. The states are numbered ``spread``, ``in_order`` or
+``one_lane`` at random. Every result is compared with the model and the
+image simulator, and the documents whose result is OK run under the step
+check of the ``loop_*`` tests. The test prints the parent and next set sizes,
+the active-state entries and the targets that dedup removes. It replays the
+reduced failures in ``dv/tests/cases/stress_loop`` first, in name order, so
+that a file can follow the document that it needs ahead of it, and
+``GX_DUMP_DIR`` writes every document it sends as a case file. ``GX_SETS``
+sets the rounds (16), ``GX_DOCS`` the documents of a random round (16),
+``GX_THEME`` holds every round to one kind and ``GX_DIRECTED=0`` skips the
+replay.
 
 Ingress and drain
 -----------------

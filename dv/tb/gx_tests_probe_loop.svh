@@ -2,6 +2,12 @@
 
 typedef class gx_tests;
 
+function automatic bit gx_has_text(string text, string part);
+  for (int i = 0; i + part.len() <= text.len(); i++)
+    if (text.substr(i, i + part.len() - 1) == part) return 1;
+  return 0;
+endfunction
+
 // Documents and query sets that load the step loop
 class gx_loop_stress_gen;
   gx_rng rng;
@@ -807,7 +813,8 @@ class gx_probe_loop_tests extends gx_loop_tests;
   endtask
 
   // Replay the reduced failures of this test, one query set and document per file, in name
-  // order, so that a file can follow the document it needs ahead of it
+  // order, so that a file can follow the document it needs ahead of it. A file whose name
+  // holds in_order or one_lane is loaded with that numbering of the states.
   task directed_cases();
     string dir = "dv/tests/cases/stress_loop";
     string list_file = $sformatf("build/gx_stress_loop_cases_%0d.txt", seed);
@@ -832,9 +839,17 @@ class gx_probe_loop_tests extends gx_loop_tests;
     env.monitor.backpressure_percent = 0;
     foreach (files[i]) begin
       bit ran;
+      string numbering = "spread";
+      if (gx_has_text(files[i], "in_order")) numbering = "in_order";
+      if (gx_has_text(files[i], "one_lane")) numbering = "one_lane";
+
+      // Reload when the numbering named in the file differs from the loaded one
+      if (numbering != env.compiler.numbering) have_set = 0;
+      env.compiler.numbering = numbering;
       runner.run_case(files[i], loaded_text, have_set, ran);
       if (ran) replayed++;
     end
+    env.compiler.numbering = "spread";
     env.wait_results();
     $display("[%0d] %0d of %0d reduced cases replayed, the others are for the other build: %0d passed, %0d failed so far",
              env.ctl.cycle, replayed, files.size(), env.scoreboard.passed, env.scoreboard.failed);
