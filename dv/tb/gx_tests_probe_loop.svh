@@ -526,6 +526,7 @@ class gx_probe_loop_tests extends gx_loop_tests;
   // Send a round's documents: those whose result is OK with the step check, then the others
   task send_round(gx_bytes_t docs[$], string labels[$]);
     int later[$];
+    int good[$];
     start_steps();
     foreach (docs[i]) begin
       gx_result r = env.model.evaluate(docs[i]);
@@ -533,6 +534,7 @@ class gx_probe_loop_tests extends gx_loop_tests;
         later.push_back(i);
         continue;
       end
+      good.push_back(i);
       if (watching) begin
         count_steps(docs[i], labels[i]);
         docs_watched++;
@@ -540,7 +542,15 @@ class gx_probe_loop_tests extends gx_loop_tests;
       note(env.send(docs[i], labels[i]));
     end
     stop_steps(labels.size() > 0 ? labels[0] : theme);
-    foreach (later[i]) note(env.send(docs[later[i]], labels[later[i]]));
+
+    // Follow each document past a limit with a good one of the round, which it must not change
+    foreach (later[i]) begin
+      note(env.send(docs[later[i]], labels[later[i]]));
+      if (good.size() > 0) begin
+        int pick = good[gen.rng.below(good.size())];
+        note(env.send(docs[pick], {labels[pick], " again after ", labels[later[i]]}));
+      end
+    end
     env.wait_results();
   endtask
 
