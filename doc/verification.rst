@@ -349,6 +349,17 @@ sets the rounds (16), ``GX_DOCS`` the documents of a random round (16),
 ``GX_THEME`` holds every round to one kind and ``GX_DIRECTED=0`` skips the
 replay.
 
+In ``make test TEST_ONLY=top_stress_loop`` the small build sent 282 random
+documents against 763 queries in 16 rounds in 41 s, with parent sets of up
+to 68 states, next sets of up to 75, the active-state entries filled to
+1,024, nesting to 64 levels, and 28,752 of 164,661 targets removed as
+duplicates, at most 32 in one step. Both builds fail the test on this RTL.
+In the small build the document after an ACTIVE overflow takes a predicate
+from a start tag that came after the overflow, so an extra query is reported
+(``loop_after_active_*_small``). The large build stops taking input on the
+well-formed document of ``loop_hang_in_order_large``, so none of its random
+rounds run.
+
 Ingress and drain
 -----------------
 
