@@ -349,10 +349,10 @@ sets the rounds (16), ``GX_DOCS`` the documents of a random round (16),
 ``GX_THEME`` holds every round to one kind and ``GX_DIRECTED=0`` skips the
 replay.
 
-In ``make test TEST_ONLY=top_stress_loop`` the small build sent 282 random
-documents against 763 queries in 16 rounds in 41 s, with parent sets of up
+In ``make test TEST_ONLY=top_stress_loop`` the small build sent 298 random
+documents against 847 queries in 16 rounds in 37 s, with parent sets of up
 to 68 states, next sets of up to 75, the active-state entries filled to
-1,024, nesting to 64 levels, and 28,752 of 164,661 targets removed as
+1,024, nesting to 64 levels, and 24,611 of 148,262 targets removed as
 duplicates, at most 32 in one step. Both builds fail the test on this RTL.
 In the small build the document after an ACTIVE overflow takes a predicate
 from a start tag that came after the overflow, so an extra query is reported

@@ -565,37 +565,49 @@ class gx_probe_loop_tests extends gx_loop_tests;
   endfunction
 
   // Nest t elements along a path whose sets fill the active-state entries exactly, searching
-  // the last levels among the names; the path is empty when no fit is found
+  // the last levels among the names; the path is empty when no fit is found. Levels of an
+  // unknown name below the root shift the total by the few states they keep, because the
+  // sets of the large build leave gaps that four levels cannot close.
   function void exact_path(output string path[$], output int used_out);
     string none[$];
+    string name_order[$];
     int capacity = env.sizes.active;
-    int parent[$];
-    int next[$];
-    int used = 1;
-    int widest = 0;
-    path.delete();
-    parent.push_back(env.compiler.start_state());
-    env.compiler.next_set(parent, "r", none, none, 0, next);
-    used += next.size();
-    parent = next;
-    path.push_back("r");
-
-    // Fill at random until a few levels of the widest set are left
-    while (path.size() < env.sizes.depth - 5) begin
-      string name = gen.rng.pick(gen.names);
-      env.compiler.next_set(parent, name, none, none, 0, next);
-      if (next.size() > widest) widest = next.size();
-      if (used + 2 * widest + next.size() > capacity) break;
+    repeat (env.sizes.depth) name_order.push_back(gen.rng.pick(gen.names));
+    for (int shift = 0; shift < 48; shift++) begin
+      int parent[$];
+      int next[$];
+      int used = 1;
+      int widest = 0;
+      path.delete();
+      parent.push_back(env.compiler.start_state());
+      env.compiler.next_set(parent, "r", none, none, 0, next);
       used += next.size();
       parent = next;
-      path.push_back(name);
-    end
+      path.push_back("r");
+      repeat (shift) begin
+        env.compiler.next_set(parent, "zz", none, none, 0, next);
+        used += next.size();
+        parent = next;
+        path.push_back("zz");
+      end
 
-    // Search up to four more levels for an exact fit
-    used_out = used;
-    if (search(parent, capacity - used, 4, path)) begin
-      used_out = capacity;
-      return;
+      // Fill until a few levels of the widest set are left
+      foreach (name_order[i]) begin
+        if (path.size() >= env.sizes.depth - 5) break;
+        env.compiler.next_set(parent, name_order[i], none, none, 0, next);
+        if (next.size() > widest) widest = next.size();
+        if (used + 2 * widest + next.size() > capacity) break;
+        used += next.size();
+        parent = next;
+        path.push_back(name_order[i]);
+      end
+
+      // Search up to four more levels for an exact fit
+      used_out = used;
+      if (used <= capacity && search(parent, capacity - used, 4, path)) begin
+        used_out = capacity;
+        return;
+      end
     end
     path.delete();
   endfunction
@@ -654,7 +666,7 @@ class gx_probe_loop_tests extends gx_loop_tests;
     numbering_used = numbering;
     queries_loaded += queries.size();
     random_stimulus();
-    for (int attempt = 0; attempt < 6 && path.size() == 0; attempt++) exact_path(path, used);
+    for (int attempt = 0; attempt < 3 && path.size() == 0; attempt++) exact_path(path, used);
     if (path.size() == 0) begin
       $display("[%0d] round %0d: no path of t elements fits the %0d entries exactly, last try %0d",
                env.ctl.cycle, rounds, env.sizes.active, used);
