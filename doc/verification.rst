@@ -354,9 +354,9 @@ documents against 847 queries in 16 rounds in 37 s, with parent sets of up
 to 68 states, next sets of up to 75, the active-state entries filled to
 1,024, nesting to 64 levels, and 24,611 of 148,262 targets removed as
 duplicates, at most 32 in one step. Both builds fail the test on this RTL.
-In the small build the document after an ACTIVE overflow takes a predicate
-from a start tag that came after the overflow, so an extra query is reported
-(``loop_after_active_*_small``). The large build stops taking input on the
+In the small build the document after an ACTIVE overflow reports a query
+whose predicate is satisfied only by a start tag that came after the
+overflow in the previous document (``loop_after_active_*_small``). The large build stops taking input on the
 well-formed document of ``loop_hang_in_order_large``, so none of its random
 rounds run.
 
