@@ -56,7 +56,7 @@ The classes sit in ``dv/tb`` and are compiled as one package.
    * - ``gx_tests``
      - ``gx_tests.svh``, ``gx_tests_corner.svh``, ``gx_tests_ctl.svh``,
        ``gx_tests_loop.svh``, ``gx_tests_stream.svh``,
-       ``gx_tests_probe_end.svh``
+       ``gx_tests_probe_end.svh``, ``gx_tests_probe_loop.svh``
      - The tests
 
 The model evaluates every document from the specification alone. Where the
@@ -203,6 +203,10 @@ Tests
    * - ``stress_end``
      - Random end tags, document ends, end-tag errors and resets in the end
        path (below)
+   * - ``stress_loop``
+     - Random query sets and documents that load the step loop, dedup,
+       spread states and the active-state and depth limits, reloaded
+       between rounds (see Step loop stress below)
 
 ``stress_end`` (``dv/tb/gx_tests_probe_end.svh``) draws documents for the end
 path from known and unknown names of 1, 8, 9, 16, 17, 32, 33, 64, 254 and 255
@@ -356,6 +360,49 @@ The review cases are covered as follows:
 * R23: in ``loop_review``, ``<r><a><x p1='1' ... p32='1'/></a><s/></r>``
   under ``/r/a/x[@pi='1']``, ``/r/a//x[@pi='1']`` and ``/r/s``, with the
   steps of x and s checked against their bound of 17.
+
+Step loop stress
+----------------
+
+``stress_loop`` draws a new query set and image for every round, loads it
+through the drain handshake and sends the round's documents with random
+``tkeep`` holes, empty beats, idle cycles and output backpressure, or with
+none of these in a quarter of the rounds. The rounds rotate through five
+kinds. Runs of one name put ``//a//a``, ``//a//b``, ``//*//a``, ``/a/*/*``
+and random paths over three or four names against nesting up to the depth
+limit. Mixes draw up to 400 queries (large) or 120 (small) over three to six
+names, half of whose steps are ``//`` and a third ``*``, for large sets with
+many duplicates. Spread rounds put up to 31 predicates and the values of a
+pool on one element and its wildcard, so that their states are spread over
+the banks, and write the values with character and entity references, tabs,
+line ends and lengths of 32 and 33 bytes, up to 32 attributes to an element.
+Fan-out rounds give the root up to 300 children (large) or 120 (small), most
+of them empty, with siblings right after wide steps. Limit rounds search a
+path of ``//t<i>//c`` steps whose sets fill the active-state entries
+exactly, pass them by one element and by a parent whose first children
+stream from it, fill them again after each, and reach and pass the depth
+limit and 32 attributes. The states are numbered ``spread``, ``in_order`` or
+``one_lane`` at random. Every result is compared with the model and the
+image simulator, and the documents whose result is OK run under the step
+check of the ``loop_*`` tests. The test prints the parent and next set sizes,
+the active-state entries and the targets that dedup removes. It replays the
+reduced failures in ``dv/tests/cases/stress_loop`` first, in name order, so
+that a file can follow the document that it needs ahead of it, and
+``GX_DUMP_DIR`` writes every document it sends as a case file. ``GX_SETS``
+sets the rounds (16), ``GX_DOCS`` the documents of a random round (16),
+``GX_THEME`` holds every round to one kind and ``GX_DIRECTED=0`` skips the
+replay.
+
+In ``make test TEST_ONLY=top_stress_loop`` the small build sent 298 random
+documents against 847 queries in 16 rounds in 37 s, with parent sets of up
+to 68 states, next sets of up to 75, the active-state entries filled to
+1,024, nesting to 64 levels, and 24,611 of 148,262 targets removed as
+duplicates, at most 32 in one step. Both builds fail the test on this RTL.
+In the small build the document after an ACTIVE overflow reports a query
+whose predicate is satisfied only by a start tag that came after the
+overflow in the previous document (``loop_after_active_*_small``). The large build stops taking input on the
+well-formed document of ``loop_hang_in_order_large``, so none of its random
+rounds run.
 
 Ingress and drain
 -----------------
