@@ -12,7 +12,7 @@ MUTANTS_ONLY ?=
 UNIT         ?=
 
 # Start the longest test first, so that it does not finish last
-TEST_FIRST   ?= top_doclimit_full
+TEST_FIRST   ?= top_doclimit
 export SIM_TEMPLATE SIM_RANDOM_STATE
 
 .PHONY: all lint lint-verilator lint-slang test elab synth pnr formal mutants mutants-draw coverage clean

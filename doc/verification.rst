@@ -106,6 +106,10 @@ everything. A top-level test is chosen by ``+GX_TEST=name`` and seeded by
    * - ``GX_SPREAD_KEYS``
      - ``0`` keeps every state's transitions in its own bank, so that no
        state is spread. Spread states are on by default
+   * - ``GX_DOCLIMIT``
+     - ``exact`` or ``over`` makes ``doclimit_full`` send only the document
+       of exactly 16 MiB or only the one a byte longer, so that the two can
+       run in parallel. Both are sent by default
 
 A test prints its progress as it runs and ends with the line
 ``N passed, N failed``. The runner takes that line as the verdict, and any
@@ -114,7 +118,7 @@ customer target is reported apart from the failures, and a test that misses
 one for a known reason is listed in ``dv/known_failures.list`` (see Known
 failures below). The runner prints each test as it finishes and ends with its
 own ``N passed, N failed`` line, in which a known issue counts as neither. It starts the tests named by
-``TEST_FIRST`` (``top_doclimit_full`` by default) ahead of the others, because
+``TEST_FIRST`` (``top_doclimit`` by default) ahead of the others, because
 they run longest. A test gets 1,200 s of wall clock. A log keeps its first
 16 MiB and its last 64 KiB, with a line that says how many bytes were left
 out, because a failing assertion can print millions of lines.
@@ -150,8 +154,10 @@ Tests
      - Every cut of short documents into beats, and nesting up to the depth
        limit
    * - ``limit_active``, ``doclimit_full``, ``dedup_wrap``
-     - The active-state entries filled exactly, a 16 MiB document, and more
-       start tags than the dedup generation counter holds
+     - The active-state entries filled exactly, a document of exactly 16 MiB
+       and one a byte longer (run as ``top_doclimit_exact_large`` and
+       ``top_doclimit_over_large``), and more start tags than the dedup
+       generation counter holds
    * - ``pred_random``
      - Predicate sets over values with references and multi-byte characters
    * - ``table_fault``

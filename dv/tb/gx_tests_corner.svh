@@ -442,8 +442,12 @@ class gx_corner_tests;
   endtask
 
   // One document of exactly 16 MiB and one a byte longer
+  //
+  // +GX_DOCLIMIT=exact or +GX_DOCLIMIT=over sends only one of the two, so that the halves can
+  // run in parallel. Without it both are sent, one after the other.
   task doclimit_full();
     int full = 16777216;
+    string part = "both";
     string paths[$] = '{"/a", "//b", "/a/c"};
     string line = "<b>0123456789abcdefghijklmnopqrstuvwxyzABCDEFGHIJKLMNOPQRSTU</b>\n";
     gx_query queries[$];
@@ -455,24 +459,40 @@ class gx_corner_tests;
       $display("doclimit_full runs in the large build only");
       return;
     end
+    void'($value$plusargs("GX_DOCLIMIT=%s", part));
+    if (part != "both" && part != "exact" && part != "over") begin
+      env.scoreboard.note_failure($sformatf("GX_DOCLIMIT=%s, need exact, over or both", part));
+      return;
+    end
     parse_set(paths, queries);
     env.load_queries(queries);
+
+    // Fill to the limit with lines of text under one root
     doc = gx_string_bytes("<a>");
     while (doc.size() + line_bytes.size() + 4 <= full)
       foreach (line_bytes[i]) doc.push_back(line_bytes[i]);
     while (doc.size() + 4 < full) doc.push_back(" ");
     foreach (end_tag[i]) doc.push_back(end_tag[i]);
-    $display("[%0d] document of %0d bytes built", env.ctl.cycle, doc.size());
-    began = env.ctl.cycle;
-    void'(send_want(doc, "16 MiB", "OK 0 1"));
-    env.wait_results();
-    progress_line($sformatf("16 MiB document in %0d cycles", env.ctl.cycle - began));
-    doc.insert(doc.size() - 4, " ");
-    $display("[%0d] document of %0d bytes built", env.ctl.cycle, doc.size());
-    void'(send_want(doc, "16 MiB and one byte", $sformatf("OVERFLOW DOCLEN %0d", full)));
-    void'(send_want(gx_string_bytes("<a><c/></a>"), "short after the long", "OK 0 2"));
-    env.wait_results();
-    progress_line("16 MiB plus one");
+
+    // Send the document of exactly 16 MiB
+    if (part != "over") begin
+      $display("[%0d] document of %0d bytes built", env.ctl.cycle, doc.size());
+      began = env.ctl.cycle;
+      void'(send_want(doc, "16 MiB", "OK 0 1"));
+      env.wait_results();
+      progress_line($sformatf("16 MiB document in %0d cycles", env.ctl.cycle - began));
+    end
+
+    // Send it one byte longer, then a short document behind it
+    if (part != "exact") begin
+      doc.insert(doc.size() - 4, " ");
+      $display("[%0d] document of %0d bytes built", env.ctl.cycle, doc.size());
+      began = env.ctl.cycle;
+      void'(send_want(doc, "16 MiB and one byte", $sformatf("OVERFLOW DOCLEN %0d", full)));
+      void'(send_want(gx_string_bytes("<a><c/></a>"), "short after the long", "OK 0 2"));
+      env.wait_results();
+      progress_line($sformatf("16 MiB plus one in %0d cycles", env.ctl.cycle - began));
+    end
   endtask
 
   // More start tags in one document than the dedup generation counter holds
