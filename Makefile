@@ -61,9 +61,11 @@ synth:
 	done
 	python3 syn/report_synth.py $(BUILD_DIR)/synth large
 
-# Line and branch coverage of the RTL under Verilator, and the test plan's cover points
+# Line and branch coverage of the RTL under Verilator, and the test plan's cover points.
+# COVERAGE_FIRST names the longest runs under coverage, longest first.
+COVERAGE_FIRST ?= top_doclimit|top_random_wf_large|top_random_full_large
 coverage:
-	python3 dv/coverage/run_coverage.py --jobs $(JOBS) --first '$(TEST_FIRST)'
+	python3 dv/coverage/run_coverage.py --jobs $(JOBS) --first '$(COVERAGE_FIRST)'
 
 # Proofs of the properties that simulation misses most easily, JOBS proofs at a time
 formal:

@@ -5,14 +5,13 @@ import argparse
 import math
 import os
 import re
-import resource
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import threading
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
@@ -28,6 +27,7 @@ SIM_ERROR_EXIT = 0
 POINT = re.compile(r"C '(.*)' (\d+)\s*$")
 START = time.time()
 LOCK = threading.Lock()
+CPU_USED = {"builds": 0.0, "runs": 0.0}
 
 
 def say(text):
@@ -40,11 +40,31 @@ class Failure(Exception):
 
 
 def run_logged(command, log_path, timeout=None):
+    """Run a command into a log, and return its exit code (None past the timeout) and the CPU
+    seconds that it and its children used."""
     with open(log_path, "w") as log:
         log.write("# " + " ".join(shlex.quote(w) for w in command) + "\n")
         log.flush()
-        return subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                              timeout=timeout).returncode
+        process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        expired = threading.Event()
+        timer = threading.Timer(timeout, stop, (process, expired)) if timeout else None
+        if timer:
+            timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        if timer:
+            timer.cancel()
+    cpu = usage.ru_utime + usage.ru_stime
+    return (None if expired.is_set() else process.returncode), cpu
+
+
+def stop(process, expired):
+    expired.set()
+    try:
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
 
 
 # Models and runs
@@ -67,12 +87,13 @@ def build_model(key, args, jobs):
     command += regress.expand_lists({"build": build, "lists": list(lists)})
     say(f"build {build} {top}: started, {jobs} compile jobs")
     began = time.time()
-    code = run_logged(command, obj_dir + ".log")
+    code, cpu = run_logged(command, obj_dir + ".log")
     binary = os.path.join(obj_dir, "V" + top)
+    CPU_USED["builds"] += cpu
     if code != 0 or not os.path.exists(binary):
         raise Failure(f"build {build} {top} failed (exit {code}), log "
                       f"{os.path.relpath(obj_dir, ROOT)}.log")
-    say(f"build {build} {top}: done in {time.time() - began:.0f} s")
+    say(f"build {build} {top}: done in {time.time() - began:.0f} s, {cpu:.0f} s of CPU")
     return binary
 
 
@@ -88,17 +109,16 @@ def run_test(test, binary, args, known):
     # Let $error count on to $finish so that a failing test still writes its coverage file
     command = [binary, f"+verilator+seed+{test['seed']}", f"+verilator+error+limit+{ERROR_LIMIT}",
                f"+verilator+coverage+file+{data}"] + test["args"]
+    say(f"start {test['name']}")
     began = time.time()
-    try:
-        code = run_logged(command, log_path, args.timeout)
-    except subprocess.TimeoutExpired:
-        code = None
+    code, cpu = run_logged(command, log_path, args.timeout)
+    CPU_USED["runs"] += cpu
     with open(log_path, errors="replace") as handle:
         output = handle.read()
     verdict, why = judge(test, output, code, known, args.timeout)
     if verdict != "FAIL" and not os.path.exists(data):
         verdict, why = "FAIL", "no coverage data written"
-    say(f"{verdict:5} {test['name']:28} {time.time() - began:6.0f} s  {why}")
+    say(f"{verdict:5} {test['name']:28} {time.time() - began:6.0f} s {cpu:6.0f} s CPU  {why}")
     return test, verdict, why, data if os.path.exists(data) else None, log_path
 
 
@@ -115,42 +135,107 @@ def judge(test, output, code, known, timeout):
 
 
 def build_and_run(tests, args, known):
-    """Build every model, the top-level ones first, and start each test once its model is built.
+    """Build every model and run every test, args.jobs tasks at a time.
 
-    The model of the first test is built alone with every compile job, because that test is
-    the longest and its build and run set the length of the whole run.
+    Builds and runs share one queue, and a free worker takes the first task in it that may
+    start. A run may start once its model is built. The queue holds, in this order: the
+    top-level models, the runs named by --first in the order of its alternatives, the runs
+    of the unit testbenches, their models, and the other top-level runs in list order.
     """
     groups = {}
     for test in tests:
         groups.setdefault((test["build"], test["top"], tuple(test["lists"])), []).append(test)
-    failures = []
-    runs = []
-    with ThreadPoolExecutor(max_workers=args.jobs) as runners:
-        def build_then_queue(key, jobs):
-            try:
-                binary = build_model(key, args, jobs)
-            except (Failure, OSError) as error:
-                failures.append(str(error))
-                say(f"FAIL  {error}")
-                return
-            runs.extend(runners.submit(run_test, t, binary, args, known) for t in groups[key])
+    alternatives = [a for a in args.first.split("|") if a] if args.first else []
 
-        order = sorted(groups, key=lambda k: (k[1] != TOP_BENCH, k))
-        if args.first:
-            lead = [k for k in order if any(re.search(args.first, t["name"]) for t in groups[k])]
-            order = lead[:1] + [k for k in order if k not in lead[:1]]
-            if lead:
-                # Report the CPU time of this build, which runs alone in this process
-                before = resource.getrusage(resource.RUSAGE_CHILDREN)
-                build_then_queue(order.pop(0), args.jobs)
-                after = resource.getrusage(resource.RUSAGE_CHILDREN)
-                say(f"first build used {after.ru_utime - before.ru_utime:.0f} s of user CPU "
-                    f"and {after.ru_stime - before.ru_stime:.0f} s of system CPU")
-        with ThreadPoolExecutor(max_workers=args.parallel_builds) as builders:
-            # Give the other top-level model as many compile jobs, because its tests wait for it
-            list(builders.map(lambda key: build_then_queue(
-                key, args.jobs if key[1] == TOP_BENCH else args.build_jobs), order))
-        results = [future.result() for future in as_completed(runs)]
+    def lead(test):
+        return next((n for n, a in enumerate(alternatives) if re.search(a, test["name"])), None)
+
+    def leads(key):
+        return any(lead(t) is not None for t in groups[key])
+
+    # Put the models of the tests named by --first ahead of the other top-level models
+    pending = []
+    models = sorted(groups, key=lambda k: (k[1] != TOP_BENCH, not leads(k), k))
+    for number, key in enumerate(models):
+        pending.append({"rank": (0 if key[1] == TOP_BENCH else 3, number), "key": key, "test": None})
+    for number, test in enumerate(tests):
+        key = (test["build"], test["top"], tuple(test["lists"]))
+        if key[1] != TOP_BENCH:
+            order = (2, number)
+        elif lead(test) is not None:
+            order = (1, lead(test), number)
+        else:
+            order = (4, number)
+        pending.append({"rank": order, "key": key, "test": test})
+    pending.sort(key=lambda task: task["rank"])
+
+    binaries, failed_models = {}, set()
+    results, failures = [], []
+    wake = threading.Condition()
+
+    def next_task():
+        """The first task that may start, or None when nothing is left."""
+        with wake:
+            while True:
+                for task in pending:
+                    key = task["key"]
+                    if task["test"] is None or key in binaries or key in failed_models:
+                        pending.remove(task)
+                        return task
+                if not pending:
+                    return None
+                wake.wait()
+
+    def build(key):
+        # Give the top-level models every compile job, because their tests wait for them
+        jobs = args.jobs if key[1] == TOP_BENCH else args.build_jobs
+        binary = None
+        try:
+            binary = build_model(key, args, jobs)
+        except Exception as error:  # noqa: BLE001, a model that does not build fails its tests
+            failures.append(str(error))
+            say(f"FAIL  {error}")
+        finally:
+            with wake:
+                if binary:
+                    binaries[key] = binary
+                else:
+                    failed_models.add(key)
+                wake.notify_all()
+
+    def worker():
+        while True:
+            task = next_task()
+            if task is None:
+                return
+            if task["test"] is None:
+                build(task["key"])
+            elif task["key"] in binaries:
+                try:
+                    results.append(run_test(task["test"], binaries[task["key"]], args, known))
+                except Exception as error:  # noqa: BLE001, reported as a test that did not run
+                    failures.append(f"{task['test']['name']}: {error}")
+
+    threads = [threading.Thread(target=worker) for _ in range(args.jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    return results, failures
+
+
+def earlier_results(tests, args):
+    """The coverage files of an earlier run. A test without one fails, and the verdicts stay
+    those that the earlier run printed."""
+    results, failures = [], []
+    for test in tests:
+        run_dir = os.path.join(args.build_dir, test["build"], "runs")
+        data = os.path.join(run_dir, test["name"] + ".dat")
+        if os.path.exists(data):
+            results.append((test, "EARLIER", "", data, os.path.join(run_dir, test["name"] + ".log")))
+        else:
+            failures.append(f"{test['name']} has no coverage file from an earlier run")
+    say(f"report only: {len(results)} coverage files from an earlier run, {len(failures)} missing")
     return results, failures
 
 
@@ -258,6 +343,8 @@ def report(build, files, groups, path):
     totals = [0, 0, 0, 0]
     for name in sorted(files):
         entry = files[name]
+        if not entry["lines"] and not entry["branches"]:
+            continue
         sums = [sum(1 for c in entry["lines"].values() if c), len(entry["lines"]),
                 sum(1 for b in entry["branches"] if b[2]), len(entry["branches"])]
         totals = [a + b for a, b in zip(totals, sums)]
@@ -303,12 +390,16 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "coverage"))
     parser.add_argument("--builds", default="large,small")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="runs at a time")
-    parser.add_argument("--parallel-builds", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+                        help="builds and runs at a time")
     parser.add_argument("--build-jobs", type=int, default=0,
-                        help="compiler processes of each Verilator build, by default half --jobs")
+                        help="compiler processes of each unit testbench build, by default half "
+                        "--jobs (a top-level build gets --jobs)")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per test run")
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--report-only", action="store_true",
+                        help="merge and report the coverage files that an earlier run left in "
+                        "the build folder, without building or running")
     parser.add_argument("--first", default="", help="regular expression on the names of tests "
                         "to start first, the longest ones")
     args = parser.parse_args()
@@ -334,12 +425,14 @@ def main():
                  and re.search(args.only, t["name"])]
         if not tests:
             raise Failure("no test selected")
-        if args.first:
-            tests.sort(key=lambda t: not re.search(args.first, t["name"]))
         exclusions = load_exclusions(os.path.join(ROOT, "dv", "coverage", "exclusions.txt"))
-        say(f"{len(tests)} tests in the {', '.join(builds)} builds, {args.jobs} runs at a time")
+        say(f"{len(tests)} tests in the {', '.join(builds)} builds, {args.jobs} builds or runs "
+            f"at a time")
 
-        results, failures = build_and_run(tests, args, known)
+        if args.report_only:
+            results, failures = earlier_results(tests, args)
+        else:
+            results, failures = build_and_run(tests, args, known)
         for test, verdict, why, data, log_path in results:
             if verdict == "FAIL":
                 failures.append(f"{test['name']} failed ({why}), log {os.path.relpath(log_path, ROOT)}")
@@ -367,6 +460,8 @@ def main():
     except (Failure, OSError, ValueError, subprocess.SubprocessError) as error:
         failures.append(str(error))
 
+    say(f"builds took {CPU_USED['builds']:.0f} s and runs {CPU_USED['runs']:.0f} s of CPU, "
+        f"{time.time() - START:.0f} s in all")
     for text, met in goals:
         say(f"{'met   ' if met else 'MISSED'} {text}")
     for text in failures:
