@@ -521,7 +521,13 @@ assumptions.
 ``make coverage`` runs the unit and top-level tests under Verilator and
 reports line and branch coverage of the RTL and the test plan's cover points
 (``dv/coverage/README.rst``, with every exclusion and its reason in
-``dv/coverage/exclusions.txt``). ``make mutants`` applies each of the 30
+``dv/coverage/exclusions.txt``). It builds the models and runs the tests from
+one queue of ``JOBS`` workers, so the other models are built while the large
+build's model is compiled, and it starts the longest runs first
+(``COVERAGE_FIRST``, the two halves of the 16 MiB limit test and then the
+large build's random tests). With ``JOBS=4`` at most four builds or runs go
+at once, and a top-level build runs up to four compiler processes of its
+own. ``make mutants`` applies each of the 30
 planted faults of ``dv/mutants/mutants.tsv`` to a copy of the RTL and runs
 the test named in its row (``dv/mutants/README.rst``). When a change to the
 RTL retires rows, ``make mutants-draw UNIT=name`` draws their replacements.

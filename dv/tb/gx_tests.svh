@@ -310,7 +310,7 @@ class gx_tests;
     // Walk the corpus through the loaded image for the step figures
     begin
       int size_count[8];
-      string size_label[8] = '{"1", "2-3", "4-7", "8-15", "16-31", "32-63", "64-127", "128+"};
+      string size_label[$] = '{"1", "2-3", "4-7", "8-15", "16-31", "32-63", "64-127", "128+"};
       longint steps = 0;
       longint states = 0;
       int largest_set = 0;

@@ -255,7 +255,7 @@ class gx_loop_tests;
   task lanes();
     int k = chain_depth();
     gx_query queries[$];
-    string numberings[3] = '{"one_lane", "in_order", "spread"};
+    string numberings[$] = '{"one_lane", "in_order", "spread"};
     chain_set(k, queries);
     start_steps();
     foreach (numberings[n]) begin
@@ -326,7 +326,7 @@ class gx_loop_tests;
     string close_text = "</r>";
     string over_name;
     gx_query queries[$];
-    string numberings[2] = '{"spread", "one_lane"};
+    string numberings[$] = '{"spread", "one_lane"};
     chain_set(k, queries);
     foreach (numberings[n]) begin
       load(queries, numberings[n]);
@@ -484,7 +484,7 @@ class gx_loop_tests;
   task exception();
     int k = env.small_build ? 24 : 64;
     gx_query queries[$];
-    string violations[4] = '{"\\xFF", "<c a='<'/>", "</x>", "&bogus;"};
+    string violations[$] = '{"\\xFF", "<c a='<'/>", "</x>", "&bogus;"};
     int codes[4] = '{1, 6, 12, 10};
     chain_set(k, queries);
     load(queries, "one_lane");
@@ -507,9 +507,9 @@ class gx_loop_tests;
   // (f): the document ends four bytes after its largest step
   task long_step_end();
     gx_query queries[$];
-    string numberings[2] = '{"one_lane", "spread"};
-    string texts[3] = '{"<c/></r>", "", "</r>"};
-    string labels[3] = '{"end after a step of 65 states", "end after 13 steps of 65 states",
+    string numberings[$] = '{"one_lane", "spread"};
+    string texts[$] = '{"<c/></r>", "", "</r>"};
+    string labels[$] = '{"end after a step of 65 states", "end after 13 steps of 65 states",
                          "end right after the root"};
     texts[1] = {repeat_text("<c/>", 12), "<e/></r>"};
     fan_set(32, queries);
@@ -741,7 +741,7 @@ class gx_loop_tests;
     string w = "<w";
     gx_bytes_t doc;
     gx_doc_item item;
-    string prefixes[3] = '{"/r", "/r/s", "/r/s/u"};
+    string prefixes[$] = '{"/r", "/r/s", "/r/s/u"};
     foreach (prefixes[p])
       for (int j = 0; j < 5; j++) paths.push_back($sformatf("%s//w[@k%0d='v']", prefixes[p], j));
     parse_set(paths, queries);
