@@ -440,7 +440,8 @@ def main():
                 say(f"known issue {test['name']} ({why}), its coverage counted: "
                     f"{known[test['name']]['reason']}")
         ran = {r[0]["name"] for r in results}
-        failures += [f"{t['name']} did not run" for t in tests if t["name"] not in ran]
+        if not args.report_only:
+            failures += [f"{t['name']} did not run" for t in tests if t["name"] not in ran]
 
         # Merge each build and weigh it against the goals
         for build in builds:
@@ -460,8 +461,9 @@ def main():
     except (Failure, OSError, ValueError, subprocess.SubprocessError) as error:
         failures.append(str(error))
 
-    say(f"builds took {CPU_USED['builds']:.0f} s and runs {CPU_USED['runs']:.0f} s of CPU, "
-        f"{time.time() - START:.0f} s in all")
+    if not args.report_only:
+        say(f"builds took {CPU_USED['builds']:.0f} s and runs {CPU_USED['runs']:.0f} s of CPU, "
+            f"{time.time() - START:.0f} s in all")
     for text, met in goals:
         say(f"{'met   ' if met else 'MISSED'} {text}")
     for text in failures:
