@@ -63,7 +63,7 @@ synth:
 
 # Line and branch coverage of the RTL under Verilator, and the test plan's cover points.
 # COVERAGE_FIRST names the longest runs under coverage, longest first.
-COVERAGE_FIRST ?= top_doclimit|top_random_wf_large|top_random_full_large
+COVERAGE_FIRST ?= top_doclimit|top_random_full_large|top_random_wf_large|top_dedup_wrap_large|top_pred_random_large|top_malformed_large
 coverage:
 	python3 dv/coverage/run_coverage.py --jobs $(JOBS) --first '$(COVERAGE_FIRST)'
 

@@ -28,6 +28,8 @@ POINT = re.compile(r"C '(.*)' (\d+)\s*$")
 START = time.time()
 LOCK = threading.Lock()
 CPU_USED = {"builds": 0.0, "runs": 0.0}
+RUNNING = set()
+RUNNING_LOCK = threading.Lock()
 
 
 def say(text):
@@ -47,12 +49,16 @@ def run_logged(command, log_path, timeout=None):
         log.flush()
         process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
+        with RUNNING_LOCK:
+            RUNNING.add(process)
         expired = threading.Event()
         timer = threading.Timer(timeout, stop, (process, expired)) if timeout else None
         if timer:
             timer.start()
         _, status, usage = os.wait4(process.pid, 0)
         process.returncode = os.waitstatus_to_exitcode(status)
+        with RUNNING_LOCK:
+            RUNNING.discard(process)
         if timer:
             timer.cancel()
     cpu = usage.ru_utime + usage.ru_stime
@@ -473,5 +479,17 @@ def main():
     sys.exit(1 if failures or passed < len(goals) else 0)
 
 
+def stop_all(signum, frame):
+    """End every build and run in flight, because each runs in a session of its own."""
+    for process in list(RUNNING):
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signum)
+
+
 if __name__ == "__main__":
+    signal.signal(signal.SIGTERM, stop_all)
+    signal.signal(signal.SIGINT, stop_all)
     main()
