@@ -12,7 +12,7 @@ MUTANTS_ONLY ?=
 UNIT         ?=
 
 # Start the longest test first, so that it does not finish last
-TEST_FIRST   ?= top_doclimit_full
+TEST_FIRST   ?= top_doclimit
 export SIM_TEMPLATE SIM_RANDOM_STATE
 
 .PHONY: all lint lint-verilator lint-slang test elab synth pnr formal mutants mutants-draw coverage clean
@@ -61,9 +61,11 @@ synth:
 	done
 	python3 syn/report_synth.py $(BUILD_DIR)/synth large
 
-# Line and branch coverage of the RTL under Verilator, and the test plan's cover points
+# Line and branch coverage of the RTL under Verilator, and the test plan's cover points.
+# COVERAGE_FIRST names the longest runs under coverage, longest first.
+COVERAGE_FIRST ?= top_doclimit|top_random_full_large|top_random_wf_large|top_dedup_wrap_large|top_pred_random_large|top_malformed_large
 coverage:
-	python3 dv/coverage/run_coverage.py --jobs $(JOBS) --first '$(TEST_FIRST)'
+	python3 dv/coverage/run_coverage.py --jobs $(JOBS) --first '$(COVERAGE_FIRST)'
 
 # Proofs of the properties that simulation misses most easily, JOBS proofs at a time
 formal:
