@@ -16,9 +16,14 @@ rtl/gx_sym_front.v
 rtl/gx_sym.v
 rtl/gx_prd_dec.v
 rtl/gx_prd.v
+rtl/gx_nfa_iq.v
+rtl/gx_nfa_offer.v
 rtl/gx_nfa_lane.v
 rtl/gx_nfa_out.v
 rtl/gx_nfa_col.v
+rtl/gx_nfa_stream.v
+rtl/gx_nfa_issue.v
+rtl/gx_nfa_tbus.v
 rtl/gx_nfa.v
 rtl/gx_stk_list.v
 rtl/gx_stk.v

@@ -50,14 +50,10 @@ module gx_nfa_lane (
   localparam STEP_W = 1;
   localparam SLOTS = 12;
   localparam GROUP_W = SLOTS * GX_TGT_W;
-  localparam IQ_DEPTH = 8;
   localparam IQ_IW = 3;
   localparam PQ_DEPTH = 8;
   localparam OF_DEPTH = 8;
   localparam OF_IW = 3;
-  localparam GI_W = 4;
-  localparam DB_W = (GX_DBANKS >= 8) ? 3 : (GX_DBANKS >= 4) ? 2 : 1;
-  localparam KEY_W = DB_W + 1;
   localparam CHAINS = 4;
   localparam NPRED = 32;
   localparam HOP_W = 6;
@@ -111,153 +107,23 @@ module gx_nfa_lane (
   integer k;
   genvar gb;
 
-  // Issue queue: every state of a parent word that belongs to this lane in one cycle, with
-  // the bucket of its element symbol
-  reg [GX_STATE_W-1:0] gx_nfa_iq_state_q[0:IQ_DEPTH-1];
-  reg [GX_TBKT_W-1:0] gx_nfa_iq_bkt_q[0:IQ_DEPTH-1];
-  reg [STEP_W-1:0] gx_nfa_iq_step_q[0:IQ_DEPTH-1];
-  reg [IQ_DEPTH-1:0] gx_nfa_iq_pend_q;
-  reg [IQ_DEPTH-1:0] gx_nfa_iq_dead_q;
-  reg [TAG_W-1:0] gx_nfa_iq_tag_q[0:IQ_DEPTH-1];
-  reg [SLOT_IW-1:0] gx_nfa_iq_pos_q[0:IQ_DEPTH-1];
-  reg [IQ_DEPTH-1:0] gx_nfa_iq_home_q;
-  reg [IQ_DEPTH-1:0] gx_nfa_iq_spread_q;
-  reg [IQ_IW:0] gx_nfa_iq_count_q;
-  reg [IQ_IW-1:0] gx_nfa_iq_rd_q, gx_nfa_iq_wr_q;
-  reg [IQ_IW:0] gx_nfa_iq_all;
-  reg [IQ_IW:0] gx_nfa_iq_n;
-  reg [IQ_IW-1:0] gx_nfa_iq_slot[0:SPW-1];
-  reg [SPW-1:0] gx_nfa_iq_write;
-  reg [SPW-1:0] gx_nfa_iq_first;
-  reg [GX_STATE_W-1:0] gx_nfa_byp_state;
-  reg [GX_TBKT_W-1:0] gx_nfa_byp_bkt;
-  reg [SLOT_IW-1:0] gx_nfa_byp_pos;
-  wire gx_nfa_iq_empty = gx_nfa_iq_count_q == {(IQ_IW + 1) {1'b0}};
-  wire gx_nfa_byp;
+  // Issue queue and the head of the lane input
+  wire [IQ_IW:0] gx_nfa_iq_count_q;
+  wire [IQ_IW:0] gx_nfa_iq_all;
+  wire gx_nfa_in_fire;
+  wire [GX_STATE_W-1:0] gx_nfa_in_state;
+  wire [GX_TBKT_W-1:0] gx_nfa_in_bkt;
+  wire [STEP_W-1:0] gx_nfa_in_step;
+  wire gx_nfa_in_pend;
+  wire gx_nfa_in_dead;
+  wire [TAG_W-1:0] gx_nfa_in_tag;
+  wire [SLOT_IW-1:0] gx_nfa_in_pos;
+  wire gx_nfa_in_home;
+  wire gx_nfa_in_spread;
 
   // Verdict of the stack's dedup for a marked state that is still on its way
-  function gx_nfa_cancel_of;
-    input pend;
-    input [TAG_W-1:0] tag;
-    input [SLOT_IW-1:0] pos;
-    input dv_valid;
-    input [TAG_W-1:0] dv_tag;
-    input [SPW-1:0] dv_dup;
-    integer n;
-    begin
-      gx_nfa_cancel_of = 1'b0;
-      for (n = 0; n < SPW; n = n + 1)
-      if (pend && dv_valid && dv_tag == tag && pos == n[SLOT_IW-1:0] && dv_dup[n])
-        gx_nfa_cancel_of = 1'b1;
-    end
-  endfunction
+  `include "gx_nfa_cancel.vh"
   wire gx_nfa_dv_here = gx_nfa_dv_valid;
-
-  // Let a state skip the empty queue and go straight to the header read
-  always @* begin
-    gx_nfa_iq_first  = {SPW{1'b0}};
-    gx_nfa_byp_state = {GX_STATE_W{1'b0}};
-    gx_nfa_byp_bkt   = {GX_TBKT_W{1'b0}};
-    gx_nfa_byp_pos   = {SLOT_IW{1'b0}};
-    for (i = SPW - 1; i >= 0; i = i - 1) begin
-      if (gx_nfa_iq_want[i]) begin
-        gx_nfa_iq_first = {SPW{1'b0}};
-        gx_nfa_iq_first[i] = 1'b1;
-        gx_nfa_byp_state = gx_nfa_iq_states[i*GX_STATE_W+:GX_STATE_W];
-        gx_nfa_byp_bkt = gx_nfa_iq_bkts[i*GX_TBKT_W+:GX_TBKT_W];
-        gx_nfa_byp_pos = i[SLOT_IW-1:0];
-      end
-    end
-    gx_nfa_iq_write = gx_nfa_iq_want & ~(gx_nfa_byp ? gx_nfa_iq_first : {SPW{1'b0}});
-    gx_nfa_iq_all = {(IQ_IW + 1) {1'b0}};
-    gx_nfa_iq_n = {(IQ_IW + 1) {1'b0}};
-    for (i = 0; i < SPW; i = i + 1) begin
-      gx_nfa_iq_slot[i] = gx_nfa_iq_wr_q + gx_nfa_iq_n[IQ_IW-1:0];
-      gx_nfa_iq_n = gx_nfa_iq_n + gx_nfa_iq_write[i];
-      gx_nfa_iq_all = gx_nfa_iq_all + gx_nfa_iq_want[i];
-    end
-  end
-  assign gx_nfa_iq_ready = {1'b0, gx_nfa_iq_count_q} + {1'b0, gx_nfa_iq_all} <= IQ_DEPTH;
-
-  // Head of the lane input
-  wire gx_nfa_iq_pop;
-  wire [GX_STATE_W-1:0] gx_nfa_in_state = gx_nfa_iq_empty ? gx_nfa_byp_state :
-      gx_nfa_iq_state_q[gx_nfa_iq_rd_q];
-  wire [GX_TBKT_W-1:0] gx_nfa_in_bkt = gx_nfa_iq_empty ? gx_nfa_byp_bkt :
-      gx_nfa_iq_bkt_q[gx_nfa_iq_rd_q];
-  wire [STEP_W-1:0] gx_nfa_in_step = gx_nfa_iq_empty ? gx_nfa_iq_step :
-      gx_nfa_iq_step_q[gx_nfa_iq_rd_q];
-  wire gx_nfa_in_pend = gx_nfa_iq_empty ? (gx_nfa_iq_pend && gx_nfa_iq_marks[gx_nfa_byp_pos]) :
-      gx_nfa_iq_pend_q[gx_nfa_iq_rd_q];
-  wire gx_nfa_in_dead = gx_nfa_iq_empty ? 1'b0 : gx_nfa_iq_dead_q[gx_nfa_iq_rd_q];
-  wire [TAG_W-1:0] gx_nfa_in_tag = gx_nfa_iq_empty ? gx_nfa_iq_tag : gx_nfa_iq_tag_q[gx_nfa_iq_rd_q];
-  wire [SLOT_IW-1:0] gx_nfa_in_pos = gx_nfa_iq_empty ? gx_nfa_byp_pos :
-      gx_nfa_iq_pos_q[gx_nfa_iq_rd_q];
-  wire gx_nfa_in_home = gx_nfa_iq_empty ? gx_nfa_iq_home[gx_nfa_byp_pos] :
-      gx_nfa_iq_home_q[gx_nfa_iq_rd_q];
-  wire gx_nfa_in_spread = gx_nfa_iq_empty ? gx_nfa_iq_spread[gx_nfa_byp_pos] :
-      gx_nfa_iq_spread_q[gx_nfa_iq_rd_q];
-
-  // Write the queue, and apply a verdict to every entry still waiting for one
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gx_nfa_iq_pend_q <= {IQ_DEPTH{1'b0}};
-      gx_nfa_iq_dead_q <= {IQ_DEPTH{1'b0}};
-    end else begin
-      for (k = 0; k < IQ_DEPTH; k = k + 1) begin
-        if (gx_nfa_cancel_of(
-                gx_nfa_iq_pend_q[k],
-                gx_nfa_iq_tag_q[k],
-                gx_nfa_iq_pos_q[k],
-                gx_nfa_dv_here,
-                gx_nfa_dv_tag,
-                gx_nfa_dv_dup
-            ))
-          gx_nfa_iq_dead_q[k] <= 1'b1;
-        if (gx_nfa_dv_here && gx_nfa_dv_tag == gx_nfa_iq_tag_q[k]) gx_nfa_iq_pend_q[k] <= 1'b0;
-      end
-      for (i = 0; i < SPW; i = i + 1) begin
-        if (gx_nfa_iq_push && gx_nfa_iq_write[i]) begin
-          gx_nfa_iq_pend_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_pend && gx_nfa_iq_marks[i] &&
-              !(gx_nfa_dv_here && gx_nfa_dv_tag == gx_nfa_iq_tag);
-          gx_nfa_iq_dead_q[gx_nfa_iq_slot[i]] <= gx_nfa_cancel_of(
-              gx_nfa_iq_pend && gx_nfa_iq_marks[i],
-              gx_nfa_iq_tag,
-              i[SLOT_IW-1:0],
-              gx_nfa_dv_here,
-              gx_nfa_dv_tag,
-              gx_nfa_dv_dup
-          );
-        end
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gx_nfa_iq_home_q <= {IQ_DEPTH{1'b0}};
-      gx_nfa_iq_spread_q <= {IQ_DEPTH{1'b0}};
-      for (k = 0; k < IQ_DEPTH; k = k + 1) begin
-        gx_nfa_iq_state_q[k] <= {GX_STATE_W{1'b0}};
-        gx_nfa_iq_bkt_q[k] <= {GX_TBKT_W{1'b0}};
-        gx_nfa_iq_step_q[k] <= {STEP_W{1'b0}};
-        gx_nfa_iq_tag_q[k] <= {TAG_W{1'b0}};
-        gx_nfa_iq_pos_q[k] <= {SLOT_IW{1'b0}};
-      end
-    end else begin
-      for (i = 0; i < SPW; i = i + 1) begin
-        if (gx_nfa_iq_push && gx_nfa_iq_write[i]) begin
-          gx_nfa_iq_state_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_states[i*GX_STATE_W+:GX_STATE_W];
-          gx_nfa_iq_bkt_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_bkts[i*GX_TBKT_W+:GX_TBKT_W];
-          gx_nfa_iq_step_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_step;
-          gx_nfa_iq_tag_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_tag;
-          gx_nfa_iq_pos_q[gx_nfa_iq_slot[i]] <= i[SLOT_IW-1:0];
-          gx_nfa_iq_home_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_home[i];
-          gx_nfa_iq_spread_q[gx_nfa_iq_slot[i]] <= gx_nfa_iq_spread[i];
-        end
-      end
-    end
-  end
 
   // Probe queue, which holds the wildcard probes that follow a header
   reg [3:0] gx_nfa_pq_count_q;
@@ -278,13 +144,18 @@ module gx_nfa_lane (
   reg [GX_TBKT_W-1:0] gx_nfa_cs_bkt_q[0:CHAINS-1];
   reg [HOP_W-1:0] gx_nfa_cs_hop_q[0:CHAINS-1];
 
-  // Output FIFOs, one per step in flight
-  reg [GROUP_W-1:0] gx_nfa_of_q[0:NSTEP-1][0:OF_DEPTH-1];
-  reg [SLOTS-1:0] gx_nfa_of_acc_q[0:NSTEP-1][0:OF_DEPTH-1];
-  reg [OF_IW:0] gx_nfa_of_count_q[0:NSTEP-1];
-  reg [OF_IW-1:0] gx_nfa_of_rd_q[0:NSTEP-1];
-  reg [OF_IW-1:0] gx_nfa_of_wr_q[0:NSTEP-1];
-  reg [SLOTS-1:0] gx_nfa_of_taken_q[0:NSTEP-1];
+  // Output FIFO counts and held offers of each step
+  wire [NSTEP*(OF_IW+1)-1:0] gx_nfa_of_counts;
+  wire [NSTEP*2-1:0] gx_nfa_offers_held;
+  wire [OF_IW:0] gx_nfa_of_count_q[0:NSTEP-1];
+  wire [1:0] gx_nfa_offer_v[0:NSTEP-1];
+  genvar gs;
+  generate
+    for (gs = 0; gs < NSTEP; gs = gs + 1) begin : g_count
+      assign gx_nfa_of_count_q[gs] = gx_nfa_of_counts[gs*(OF_IW+1)+:OF_IW+1];
+      assign gx_nfa_offer_v[gs] = gx_nfa_offers_held[gs*2+:2];
+    end
+  endgenerate
 
   // Count groups headed for each step's FIFO
   // Sum in a plain variable, because an array that a combinational block reads back reads
@@ -332,23 +203,38 @@ module gx_nfa_lane (
   wire gx_nfa_pq_ready;
   wire gx_nfa_in_go = !gx_nfa_cs_pick_v && !gx_nfa_pq_ready && gx_nfa_in_room &&
       gx_nfa_chain_room && gx_nfa_credit[gx_nfa_in_step];
-  assign gx_nfa_byp = gx_nfa_iq_empty && gx_nfa_iq_push && gx_nfa_iq_want != {SPW{1'b0}} &&
-      gx_nfa_in_go;
-  wire gx_nfa_in_fire = (!gx_nfa_iq_empty && gx_nfa_in_go) || gx_nfa_byp;
-  assign gx_nfa_iq_pop = !gx_nfa_iq_empty && gx_nfa_in_go;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gx_nfa_iq_count_q <= {(IQ_IW + 1) {1'b0}};
-      gx_nfa_iq_rd_q <= {IQ_IW{1'b0}};
-      gx_nfa_iq_wr_q <= {IQ_IW{1'b0}};
-    end else begin
-      gx_nfa_iq_count_q <= gx_nfa_iq_count_q + (gx_nfa_iq_push ? gx_nfa_iq_n : {(IQ_IW + 1) {1'b0}}) -
-          {{IQ_IW{1'b0}}, gx_nfa_iq_pop};
-      if (gx_nfa_iq_push) gx_nfa_iq_wr_q <= gx_nfa_iq_wr_q + gx_nfa_iq_n[IQ_IW-1:0];
-      if (gx_nfa_iq_pop) gx_nfa_iq_rd_q <= gx_nfa_iq_rd_q + 1'b1;
-    end
-  end
+  gx_nfa_iq u_iq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .gx_nfa_iq_want   (gx_nfa_iq_want),
+      .gx_nfa_iq_states (gx_nfa_iq_states),
+      .gx_nfa_iq_bkts   (gx_nfa_iq_bkts),
+      .gx_nfa_iq_step   (gx_nfa_iq_step),
+      .gx_nfa_iq_pend   (gx_nfa_iq_pend),
+      .gx_nfa_iq_marks  (gx_nfa_iq_marks),
+      .gx_nfa_iq_home   (gx_nfa_iq_home),
+      .gx_nfa_iq_spread (gx_nfa_iq_spread),
+      .gx_nfa_iq_tag    (gx_nfa_iq_tag),
+      .gx_nfa_dv_valid  (gx_nfa_dv_valid),
+      .gx_nfa_dv_tag    (gx_nfa_dv_tag),
+      .gx_nfa_dv_dup    (gx_nfa_dv_dup),
+      .gx_nfa_iq_push   (gx_nfa_iq_push),
+      .gx_nfa_iq_ready  (gx_nfa_iq_ready),
+      .gx_nfa_iq_count_q(gx_nfa_iq_count_q),
+      .gx_nfa_iq_all    (gx_nfa_iq_all),
+      .gx_nfa_in_go     (gx_nfa_in_go),
+      .gx_nfa_in_fire   (gx_nfa_in_fire),
+      .gx_nfa_in_state  (gx_nfa_in_state),
+      .gx_nfa_in_bkt    (gx_nfa_in_bkt),
+      .gx_nfa_in_step   (gx_nfa_in_step),
+      .gx_nfa_in_pend   (gx_nfa_in_pend),
+      .gx_nfa_in_dead   (gx_nfa_in_dead),
+      .gx_nfa_in_tag    (gx_nfa_in_tag),
+      .gx_nfa_in_pos    (gx_nfa_in_pos),
+      .gx_nfa_in_home   (gx_nfa_in_home),
+      .gx_nfa_in_spread (gx_nfa_in_spread)
+  );
 
   // Probe queue entries
   reg [PQ_W-1:0] gx_nfa_pq_q[0:PQ_DEPTH-1];
@@ -728,23 +614,13 @@ module gx_nfa_lane (
         {(IQ_IW + 1) {1'b0}};
   end
 
-  // Groups each step's offers draw from its FIFO this cycle
-  wire [1:0] gx_nfa_rf_pops[0:NSTEP-1];
-  wire [SLOTS-1:0] gx_nfa_rf_taken[0:NSTEP-1];
-
   // Work counts and table faults per step
   reg [PEND_W-1:0] gx_nfa_pend_q[0:NSTEP-1];
   reg [NSTEP-1:0] gx_nfa_fault_q;
   wire gx_nfa_r2_push = gx_nfa_r2_v && (|gx_nfa_group_valid);
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (k = 0; k < NSTEP; k = k + 1) begin
-        gx_nfa_pend_q[k] <= {PEND_W{1'b0}};
-        gx_nfa_of_count_q[k] <= {(OF_IW + 1) {1'b0}};
-        gx_nfa_of_rd_q[k] <= {OF_IW{1'b0}};
-        gx_nfa_of_wr_q[k] <= {OF_IW{1'b0}};
-        gx_nfa_of_taken_q[k] <= {SLOTS{1'b0}};
-      end
+      for (k = 0; k < NSTEP; k = k + 1) gx_nfa_pend_q[k] <= {PEND_W{1'b0}};
       gx_nfa_fault_q <= {NSTEP{1'b0}};
     end else begin
       for (k = 0; k < NSTEP; k = k + 1) begin
@@ -754,261 +630,29 @@ module gx_nfa_lane (
             + (gx_nfa_head_go && !gx_nfa_pq_final && gx_nfa_pq_step == k[STEP_W-1:0])
             + (gx_nfa_spawn && gx_nfa_r2_step == k[STEP_W-1:0])
             - (gx_nfa_r2_v && gx_nfa_r2_step == k[STEP_W-1:0]);
-        gx_nfa_of_count_q[k] <= gx_nfa_of_count_q[k]
-            + (gx_nfa_r2_push && gx_nfa_r2_step == k[STEP_W-1:0])
-            - {{(OF_IW - 1) {1'b0}}, gx_nfa_rf_pops[k]};
-        if (gx_nfa_r2_push && gx_nfa_r2_step == k[STEP_W-1:0])
-          gx_nfa_of_wr_q[k] <= gx_nfa_of_wr_q[k] + 1'b1;
-        gx_nfa_of_rd_q[k] <= gx_nfa_of_rd_q[k] + {{(OF_IW - 2) {1'b0}}, gx_nfa_rf_pops[k]};
-        gx_nfa_of_taken_q[k] <= gx_nfa_rf_taken[k];
         if (gx_nfa_fault_clear && gx_nfa_take_step == k[STEP_W-1:0]) gx_nfa_fault_q[k] <= 1'b0;
         else if (gx_nfa_r2_fault && gx_nfa_r2_step == k[STEP_W-1:0]) gx_nfa_fault_q[k] <= 1'b1;
       end
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (k = 0; k < NSTEP; k = k + 1) begin
-        for (i = 0; i < OF_DEPTH; i = i + 1) begin
-          gx_nfa_of_q[k][i] <= {GROUP_W{1'b0}};
-          gx_nfa_of_acc_q[k][i] <= {SLOTS{1'b0}};
-        end
-      end
-    end else begin
-      if (gx_nfa_r2_push) begin
-        gx_nfa_of_q[gx_nfa_r2_step][gx_nfa_of_wr_q[gx_nfa_r2_step]] <= gx_nfa_group;
-        gx_nfa_of_acc_q[gx_nfa_r2_step][gx_nfa_of_wr_q[gx_nfa_r2_step]] <= gx_nfa_group_acc;
-      end
-    end
-  end
+  // Output FIFOs and offers, one per step in flight
+  gx_nfa_offer u_offer (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .gx_nfa_r2_push    (gx_nfa_r2_push),
+      .gx_nfa_r2_step    (gx_nfa_r2_step),
+      .gx_nfa_group      (gx_nfa_group),
+      .gx_nfa_group_acc  (gx_nfa_group_acc),
+      .gx_nfa_take_step  (gx_nfa_take_step),
+      .gx_nfa_take       (gx_nfa_take),
+      .gx_nfa_offer_valid(gx_nfa_offer_valid),
+      .gx_nfa_offer_tgt  (gx_nfa_offer_tgt),
+      .gx_nfa_offer_acc  (gx_nfa_offer_acc),
+      .gx_nfa_of_counts  (gx_nfa_of_counts),
+      .gx_nfa_offers_held(gx_nfa_offers_held)
+  );
 
-  // Offer registers hold the next two targets of each step. Their refills are chosen from
-  // registers alone, so the collector's take only selects between held offers and refills.
-  wire [1:0] gx_nfa_offer_v[0:NSTEP-1];
-  wire [GX_TGT_W-1:0] gx_nfa_offer0[0:NSTEP-1];
-  wire [GX_TGT_W-1:0] gx_nfa_offer1[0:NSTEP-1];
-  wire [1:0] gx_nfa_offer_a[0:NSTEP-1];
-
-  // Lowest set bit of a group's slot mask
-  function [GI_W-1:0] gx_nfa_first_of;
-    input [SLOTS-1:0] bits;
-    integer n;
-    begin
-      gx_nfa_first_of = {GI_W{1'b0}};
-      for (n = SLOTS - 1; n >= 0; n = n - 1) if (bits[n]) gx_nfa_first_of = n[GI_W-1:0];
-    end
-  endfunction
-
-  // Target and accept bit of one slot. A loop over the slots keeps an index past the last
-  // slot from reading past the group, so synthesis gives it a defined value.
-  function [GX_TGT_W-1:0] gx_nfa_slot_of;
-    input [GROUP_W-1:0] group;
-    input [GI_W-1:0] idx;
-    integer n;
-    begin
-      gx_nfa_slot_of = {GX_TGT_W{1'b0}};
-      for (n = 0; n < SLOTS; n = n + 1)
-      if (idx == n[GI_W-1:0]) gx_nfa_slot_of = group[n*GX_TGT_W+:GX_TGT_W];
-    end
-  endfunction
-
-  function gx_nfa_acc_of;
-    input [SLOTS-1:0] acc;
-    input [GI_W-1:0] idx;
-    integer n;
-    begin
-      gx_nfa_acc_of = 1'b0;
-      for (n = 0; n < SLOTS; n = n + 1) if (idx == n[GI_W-1:0]) gx_nfa_acc_of = acc[n];
-    end
-  endfunction
-
-  // Slots whose marked target shares the dedup bank of a marked target
-  function [SLOTS-1:0] gx_nfa_clash_of;
-    input [SLOTS*KEY_W-1:0] keys;
-    input [KEY_W-1:0] key;
-    integer n;
-    begin
-      for (n = 0; n < SLOTS; n = n + 1)
-      gx_nfa_clash_of[n] = key[0] && keys[n*KEY_W] && keys[n*KEY_W+1+:DB_W] == key[1+:DB_W];
-    end
-  endfunction
-
-  genvar gs;
-  generate
-    for (gs = 0; gs < NSTEP; gs = gs + 1) begin : g_offer
-      reg [1:0] gx_nfa_rf_v_q;
-      reg [GX_TGT_W-1:0] gx_nfa_rf_offer0_q;
-      reg [GX_TGT_W-1:0] gx_nfa_rf_offer1_q;
-      reg [1:0] gx_nfa_rf_acc_q;
-      wire [SLOTS-1:0] gx_nfa_rf_taken_q = gx_nfa_of_taken_q[gs];
-      wire [OF_IW-1:0] gx_nfa_rf_rd = gx_nfa_of_rd_q[gs];
-      wire [OF_IW-1:0] gx_nfa_rf_rd2 = gx_nfa_rf_rd + 1'b1;
-      wire [GROUP_W-1:0] gx_nfa_rf_hd = gx_nfa_of_q[gs][gx_nfa_rf_rd];
-      wire [GROUP_W-1:0] gx_nfa_rf_hd2 = gx_nfa_of_q[gs][gx_nfa_rf_rd2];
-      wire [SLOTS-1:0] gx_nfa_rf_hd_acc = gx_nfa_of_acc_q[gs][gx_nfa_rf_rd];
-      wire [SLOTS-1:0] gx_nfa_rf_hd2_acc = gx_nfa_of_acc_q[gs][gx_nfa_rf_rd2];
-      wire gx_nfa_rf_hd_v = gx_nfa_of_count_q[gs] != {(OF_IW + 1) {1'b0}};
-      wire gx_nfa_rf_hd2_v = gx_nfa_of_count_q[gs] > {{OF_IW{1'b0}}, 1'b1};
-      reg [SLOTS-1:0] gx_nfa_rf_hd_left;
-      reg [SLOTS-1:0] gx_nfa_rf_hd2_left;
-      reg [SLOTS*KEY_W-1:0] gx_nfa_rf_hd_keys;
-      integer n;
-
-      // Mark the slots left in the head and the next group
-      always @* begin
-        for (n = 0; n < SLOTS; n = n + 1) begin
-          gx_nfa_rf_hd_keys[n*KEY_W+:KEY_W] = gx_nfa_rf_hd[n*GX_TGT_W+1+:KEY_W];
-          gx_nfa_rf_hd_left[n] = gx_nfa_rf_hd_v && gx_nfa_rf_hd[n*GX_TGT_W] &&
-              !gx_nfa_rf_taken_q[n];
-          gx_nfa_rf_hd2_left[n] = gx_nfa_rf_hd2_v && gx_nfa_rf_hd2[n*GX_TGT_W];
-        end
-      end
-
-      // Pick a pair: the head's first target, and a second that avoids its dedup bank where
-      // the head allows, else the first of the next group
-      wire [GI_W-1:0] gx_nfa_rf_first = gx_nfa_first_of(gx_nfa_rf_hd_left);
-      wire [SLOTS-1:0] gx_nfa_rf_first_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << gx_nfa_rf_first;
-      wire [GX_TGT_W-1:0] gx_nfa_rf_fill0 = gx_nfa_slot_of(gx_nfa_rf_hd, gx_nfa_rf_first);
-      wire [SLOTS-1:0] gx_nfa_rf_alt = gx_nfa_rf_hd_left & ~gx_nfa_rf_first_bit;
-      wire [SLOTS-1:0] gx_nfa_rf_alt_ok = gx_nfa_rf_alt & ~gx_nfa_clash_of(
-          gx_nfa_rf_hd_keys, gx_nfa_rf_fill0[1+:KEY_W]
-      );
-      wire gx_nfa_rf_second_v = gx_nfa_rf_alt != {SLOTS{1'b0}};
-      wire [GI_W-1:0] gx_nfa_rf_second = gx_nfa_first_of(
-          (gx_nfa_rf_alt_ok != {SLOTS{1'b0}}) ? gx_nfa_rf_alt_ok : gx_nfa_rf_alt
-      );
-      wire [SLOTS-1:0] gx_nfa_rf_second_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << gx_nfa_rf_second;
-      wire [GI_W-1:0] gx_nfa_rf_third = gx_nfa_first_of(gx_nfa_rf_hd2_left);
-      wire [SLOTS-1:0] gx_nfa_rf_third_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << gx_nfa_rf_third;
-      wire gx_nfa_rf_third_v = gx_nfa_rf_hd2_left != {SLOTS{1'b0}};
-      wire gx_nfa_rf_fill0_v = gx_nfa_rf_hd_v;
-      wire gx_nfa_rf_fill1_v = gx_nfa_rf_second_v || gx_nfa_rf_third_v;
-      wire [GX_TGT_W-1:0] gx_nfa_rf_fill1 = gx_nfa_rf_second_v ? gx_nfa_slot_of(
-          gx_nfa_rf_hd, gx_nfa_rf_second
-      ) : gx_nfa_slot_of(
-          gx_nfa_rf_hd2, gx_nfa_rf_third
-      );
-      wire gx_nfa_rf_fill0_acc = gx_nfa_acc_of(gx_nfa_rf_hd_acc, gx_nfa_rf_first);
-      wire gx_nfa_rf_fill1_acc = gx_nfa_rf_second_v ? gx_nfa_acc_of(
-          gx_nfa_rf_hd_acc, gx_nfa_rf_second
-      ) : gx_nfa_acc_of(
-          gx_nfa_rf_hd2_acc, gx_nfa_rf_third
-      );
-
-      // Prepare the FIFO state after drawing the pair
-      wire gx_nfa_rf_hd_rest2 = (gx_nfa_rf_alt & ~gx_nfa_rf_second_bit) != {SLOTS{1'b0}};
-      wire gx_nfa_rf_hd2_rest = (gx_nfa_rf_hd2_left & ~gx_nfa_rf_third_bit) != {SLOTS{1'b0}};
-      wire [1:0] gx_nfa_rf_pops2 = gx_nfa_rf_second_v ? (gx_nfa_rf_hd_rest2 ? 2'd0 : 2'd1) :
-          (gx_nfa_rf_hd2_rest ? 2'd1 : 2'd2);
-      reg [SLOTS-1:0] gx_nfa_rf_taken2;
-      always @* begin
-        if (gx_nfa_rf_second_v && gx_nfa_rf_hd_rest2)
-          gx_nfa_rf_taken2 = gx_nfa_rf_taken_q | gx_nfa_rf_first_bit | gx_nfa_rf_second_bit;
-        else if (!gx_nfa_rf_second_v && gx_nfa_rf_hd2_rest) gx_nfa_rf_taken2 = gx_nfa_rf_third_bit;
-        else gx_nfa_rf_taken2 = {SLOTS{1'b0}};
-      end
-
-      // Pick a single refill beside each held offer, avoiding that offer's dedup bank
-      wire [SLOTS-1:0] gx_nfa_rf_ok0 = gx_nfa_rf_hd_left & ~gx_nfa_clash_of(
-          gx_nfa_rf_hd_keys, gx_nfa_rf_offer0_q[1+:KEY_W]
-      );
-      wire [SLOTS-1:0] gx_nfa_rf_ok1 = gx_nfa_rf_hd_left & ~gx_nfa_clash_of(
-          gx_nfa_rf_hd_keys, gx_nfa_rf_offer1_q[1+:KEY_W]
-      );
-      wire [GI_W-1:0] gx_nfa_rf_by0 = (gx_nfa_rf_ok0 != {SLOTS{1'b0}}) ? gx_nfa_first_of(
-          gx_nfa_rf_ok0
-      ) : gx_nfa_rf_first;
-      wire [GI_W-1:0] gx_nfa_rf_by1 = (gx_nfa_rf_ok1 != {SLOTS{1'b0}}) ? gx_nfa_first_of(
-          gx_nfa_rf_ok1
-      ) : gx_nfa_rf_first;
-      wire [SLOTS-1:0] gx_nfa_rf_by0_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << gx_nfa_rf_by0;
-      wire [SLOTS-1:0] gx_nfa_rf_by1_bit = {{(SLOTS - 1) {1'b0}}, 1'b1} << gx_nfa_rf_by1;
-      wire [GX_TGT_W-1:0] gx_nfa_rf_by0_tgt = gx_nfa_slot_of(gx_nfa_rf_hd, gx_nfa_rf_by0);
-      wire [GX_TGT_W-1:0] gx_nfa_rf_by1_tgt = gx_nfa_slot_of(gx_nfa_rf_hd, gx_nfa_rf_by1);
-      wire [SLOTS-1:0] gx_nfa_rf_by0_rest = gx_nfa_rf_hd_left & ~gx_nfa_rf_by0_bit;
-      wire [SLOTS-1:0] gx_nfa_rf_by1_rest = gx_nfa_rf_hd_left & ~gx_nfa_rf_by1_bit;
-
-      // Keep the offers the collector left and fill the free places from the refills
-      wire [1:0] gx_nfa_rf_take = (gx_nfa_take_step == gs[STEP_W-1:0]) ? gx_nfa_take : 2'b00;
-      wire gx_nfa_rf_keep0 = gx_nfa_rf_v_q[0] && !gx_nfa_rf_take[0];
-      wire gx_nfa_rf_keep1 = gx_nfa_rf_v_q[1] && !gx_nfa_rf_take[1];
-      wire gx_nfa_rf_keep_both = gx_nfa_rf_keep0 && gx_nfa_rf_keep1;
-      wire gx_nfa_rf_keep_one = gx_nfa_rf_keep0 ^ gx_nfa_rf_keep1;
-      wire [GX_TGT_W-1:0] gx_nfa_rf_by_tgt = gx_nfa_rf_keep0 ? gx_nfa_rf_by0_tgt :
-          gx_nfa_rf_by1_tgt;
-      wire gx_nfa_rf_by_acc = gx_nfa_rf_keep0 ? gx_nfa_acc_of(
-          gx_nfa_rf_hd_acc, gx_nfa_rf_by0
-      ) : gx_nfa_acc_of(
-          gx_nfa_rf_hd_acc, gx_nfa_rf_by1
-      );
-      wire [SLOTS-1:0] gx_nfa_rf_by_rest = gx_nfa_rf_keep0 ? gx_nfa_rf_by0_rest :
-          gx_nfa_rf_by1_rest;
-      wire [SLOTS-1:0] gx_nfa_rf_by_bit = gx_nfa_rf_keep0 ? gx_nfa_rf_by0_bit : gx_nfa_rf_by1_bit;
-      wire gx_nfa_rf_by_more = gx_nfa_rf_by_rest != {SLOTS{1'b0}};
-      reg [1:0] gx_nfa_rf_pops_n;
-      reg [SLOTS-1:0] gx_nfa_rf_taken_n;
-      always @* begin
-        gx_nfa_rf_pops_n  = 2'd0;
-        gx_nfa_rf_taken_n = gx_nfa_rf_taken_q;
-        if (gx_nfa_rf_keep_one && gx_nfa_rf_fill0_v) begin
-          gx_nfa_rf_pops_n = gx_nfa_rf_by_more ? 2'd0 : 2'd1;
-          gx_nfa_rf_taken_n = gx_nfa_rf_by_more ? (gx_nfa_rf_taken_q | gx_nfa_rf_by_bit) :
-              {SLOTS{1'b0}};
-        end else if (!gx_nfa_rf_keep0 && !gx_nfa_rf_keep1 && gx_nfa_rf_fill1_v) begin
-          gx_nfa_rf_pops_n  = gx_nfa_rf_pops2;
-          gx_nfa_rf_taken_n = gx_nfa_rf_taken2;
-        end else if (!gx_nfa_rf_keep0 && !gx_nfa_rf_keep1 && gx_nfa_rf_fill0_v) begin
-          gx_nfa_rf_pops_n  = 2'd1;
-          gx_nfa_rf_taken_n = {SLOTS{1'b0}};
-        end
-      end
-      assign gx_nfa_rf_pops[gs]  = gx_nfa_rf_pops_n;
-      assign gx_nfa_rf_taken[gs] = gx_nfa_rf_taken_n;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          gx_nfa_rf_v_q <= 2'b00;
-        end else begin
-          gx_nfa_rf_v_q[0] <= gx_nfa_rf_keep0 || gx_nfa_rf_keep1 || gx_nfa_rf_fill0_v;
-          gx_nfa_rf_v_q[1] <= gx_nfa_rf_keep_both || (gx_nfa_rf_keep_one && gx_nfa_rf_fill0_v) ||
-              gx_nfa_rf_fill1_v;
-        end
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          gx_nfa_rf_offer0_q <= {GX_TGT_W{1'b0}};
-          gx_nfa_rf_offer1_q <= {GX_TGT_W{1'b0}};
-          gx_nfa_rf_acc_q <= 2'b00;
-        end else begin
-          if (gx_nfa_rf_keep1 && !gx_nfa_rf_keep0) begin
-            gx_nfa_rf_offer0_q <= gx_nfa_rf_offer1_q;
-            gx_nfa_rf_acc_q[0] <= gx_nfa_rf_acc_q[1];
-          end else if (!gx_nfa_rf_keep0) begin
-            gx_nfa_rf_offer0_q <= gx_nfa_rf_fill0;
-            gx_nfa_rf_acc_q[0] <= gx_nfa_rf_fill0_acc;
-          end
-          if (gx_nfa_rf_keep_one) begin
-            gx_nfa_rf_offer1_q <= gx_nfa_rf_by_tgt;
-            gx_nfa_rf_acc_q[1] <= gx_nfa_rf_by_acc;
-          end else if (!gx_nfa_rf_keep_both) begin
-            gx_nfa_rf_offer1_q <= gx_nfa_rf_fill1;
-            gx_nfa_rf_acc_q[1] <= gx_nfa_rf_fill1_acc;
-          end
-        end
-      end
-
-      assign gx_nfa_offer_v[gs] = gx_nfa_rf_v_q;
-      assign gx_nfa_offer0[gs]  = gx_nfa_rf_offer0_q;
-      assign gx_nfa_offer1[gs]  = gx_nfa_rf_offer1_q;
-      assign gx_nfa_offer_a[gs] = gx_nfa_rf_acc_q;
-    end
-  endgenerate
-
-  assign gx_nfa_offer_valid = gx_nfa_offer_v[gx_nfa_take_step];
-  assign gx_nfa_offer_tgt = {gx_nfa_offer1[gx_nfa_take_step], gx_nfa_offer0[gx_nfa_take_step]};
-  assign gx_nfa_offer_acc = gx_nfa_offer_a[gx_nfa_take_step];
   assign gx_nfa_drained = gx_nfa_pend_q[gx_nfa_take_step] == {PEND_W{1'b0}} &&
       gx_nfa_of_count_q[gx_nfa_take_step] == {(OF_IW + 1) {1'b0}};
   assign gx_nfa_fault = gx_nfa_fault_q[gx_nfa_take_step];

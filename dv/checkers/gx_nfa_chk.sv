@@ -263,8 +263,8 @@ module gx_nfa_chk #(
           g_lane[gl].u_lane.gx_nfa_pend_q[gs] <= 6'd40);
         offer_packed :
         assert property (@(posedge clk) disable iff (!rst_n)
-          g_lane[gl].u_lane.g_offer[gs].gx_nfa_rf_v_q[1] |->
-            g_lane[gl].u_lane.g_offer[gs].gx_nfa_rf_v_q[0]);
+          g_lane[gl].u_lane.u_offer.g_offer[gs].gx_nfa_rf_v_q[1] |->
+            g_lane[gl].u_lane.u_offer.g_offer[gs].gx_nfa_rf_v_q[0]);
       end
     end
   endgenerate
@@ -587,9 +587,9 @@ bind gx_nfa gx_nfa_chk #(
     .gx_nfa_launch_stream(gx_nfa_launch_stream),
     .gx_nfa_launch_step(gx_nfa_fr_s),
     .gx_nfa_is_active_q(gx_nfa_is_active_q),
-    .gx_nfa_is_stk_q(gx_nfa_is_stk_q),
+    .gx_nfa_is_stk_q(u_issue.gx_nfa_is_stk_q),
     .gx_nfa_is_take(gx_nfa_is_take),
-    .gx_nfa_is_finish(gx_nfa_is_finish),
+    .gx_nfa_is_finish(u_issue.gx_nfa_is_finish),
     .gx_nfa_is_mask_q(gx_nfa_is_mask_q),
     .gx_nfa_is_step_q(gx_nfa_is_step_q),
     .gx_nfa_is_pend_q(gx_nfa_is_pend_q),

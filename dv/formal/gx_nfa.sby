@@ -17,7 +17,7 @@ order: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -DGX_BUILD_SMALL -I. gx_ram_free.sv gx_nfa_lane.v gx_nfa_out.v gx_nfa_col.v gx_nfa.v gx_nfa_props.sv --top gx_nfa -G EARLY_RESOLVE=0
+read_slang -DGX_BUILD_SMALL -I. gx_ram_free.sv gx_nfa_iq.v gx_nfa_offer.v gx_nfa_lane.v gx_nfa_out.v gx_nfa_col.v gx_nfa_stream.v gx_nfa_issue.v gx_nfa_tbus.v gx_nfa.v gx_nfa_props.sv --top gx_nfa -G EARLY_RESOLVE=0
 prep -top gx_nfa
 flatten
 techmap t:$shiftx
@@ -31,9 +31,15 @@ order: chformal -remove c:u_gx_nfa_props.credits_owed c:u_gx_nfa_props.credits_b
 ../../rtl/include/gx_params_large.vh
 ../../rtl/include/gx_defs.vh
 ../../rtl/include/gx_nfa_hash.vh
+../../rtl/include/gx_nfa_cancel.vh
+../../rtl/gx_nfa_iq.v
+../../rtl/gx_nfa_offer.v
 ../../rtl/gx_nfa_lane.v
 ../../rtl/gx_nfa_out.v
 ../../rtl/gx_nfa_col.v
+../../rtl/gx_nfa_stream.v
+../../rtl/gx_nfa_issue.v
+../../rtl/gx_nfa_tbus.v
 ../../rtl/gx_nfa.v
 gx_ram_free.sv
 gx_nfa_props.sv

@@ -3,9 +3,14 @@
 rtl/ram/gx_ram_1rw.v
 rtl/ram/gx_ram_1r1w.v
 -f rtl/ram/models.f
+rtl/gx_nfa_iq.v
+rtl/gx_nfa_offer.v
 rtl/gx_nfa_lane.v
 rtl/gx_nfa_out.v
 rtl/gx_nfa_col.v
+rtl/gx_nfa_stream.v
+rtl/gx_nfa_issue.v
+rtl/gx_nfa_tbus.v
 rtl/gx_nfa.v
 rtl/gx_stk_list.v
 rtl/gx_stk.v
