@@ -31,6 +31,36 @@ build's sizes from ``gx_params_large.vh`` or ``gx_params_small.vh`` and adds
 the shared codes, field positions and derived widths from ``gx_defs.vh``.
 Every module that needs them includes ``gx_params.vh`` inside its body.
 
+Each module sits in a file of its own name in ``rtl/``. A unit's top module
+carries the unit's name, and the table lists the modules below it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Modules below the unit's top
+   * - ``gx_ing``
+     -
+   * - ``gx_lex``
+     - ``gx_lex_scan``, ``gx_lex_step``, ``gx_lex_ctx``, ``gx_lex_tok``
+   * - ``gx_sym``
+     - ``gx_sym_front``, ``gx_sym_lookup``, ``gx_sym_check``, ``gx_sym_fifo``
+   * - ``gx_prd``
+     - ``gx_prd_dec``
+   * - ``gx_nfa``
+     - ``gx_nfa_stream``, ``gx_nfa_issue``, ``gx_nfa_tbus``, ``gx_nfa_col``
+       with ``gx_nfa_out``, and per lane ``gx_nfa_lane`` with ``gx_nfa_iq``
+       and ``gx_nfa_offer``
+   * - ``gx_stk``
+     - ``gx_stk_list``
+   * - ``gx_res``
+     - ``gx_res_out``
+   * - ``gx_csr``
+     -
+
+``gx_sym`` and ``gx_prd`` also use ``gx_crc32c``, and ``rtl/ram/`` holds the
+reset synchronizer and the memory wrappers.
+
 Clock, reset and memories
 -------------------------
 

@@ -4,7 +4,7 @@ gx_nfa NFA step engine
 ``gx_nfa`` takes the tag events of ``gx_prd``, steps the NFA once per
 ``START`` and sends accept events to ``gx_res``. Together with ``gx_stk``,
 which holds the active sets, it forms the only loop of the block. The unit is
-split into four modules:
+split into nine modules, each in a file of its own name:
 
 .. list-table::
    :header-rows: 1
@@ -12,16 +12,32 @@ split into four modules:
    * - Module
      - Contents
    * - ``gx_nfa``
-     - Event front, predicate banks, stream queue, issue stage with the
-       bucket hash, parent cache, table bus and idle flag
+     - Tag event queue, front and launch, predicate banks and the step
+       context of the lanes, idle flag, and the instances of the modules
+       below
+   * - ``gx_nfa_stream``
+     - Tags of the stack operations, stream queue and verdict queue
+   * - ``gx_nfa_issue``
+     - Issue stage with the bucket hash, parent cache and the stack reads
+   * - ``gx_nfa_tbus``
+     - Table bus towards the lanes' banks
    * - ``gx_nfa_lane``
-     - Issue queue, header and transition banks and probe pipeline of one lane,
-       with its output FIFOs and offer registers
+     - Header and transition banks, probe pipeline, chain continuations and
+       work counts of one lane
+   * - ``gx_nfa_iq``
+     - Issue queue of one lane, with its bypass
+   * - ``gx_nfa_offer``
+     - Output FIFOs and offer registers of one lane
    * - ``gx_nfa_col``
      - Command queue, collector, operation register, bound on the stack's
        used count, outcome queue and the document-end rule
    * - ``gx_nfa_out``
      - Accept queue, repeat filter and output register
+
+``gx_nfa_lane`` holds one ``gx_nfa_iq`` and one ``gx_nfa_offer``. The dedup
+verdict function that the issue queue and the probe pipeline share is in
+``rtl/include/gx_nfa_cancel.vh``, as the bucket hash is in
+``rtl/include/gx_nfa_hash.vh``.
 
 The large build has eight lanes and the small build one. State ``s`` belongs
 to NFA bank ``s mod GX_NBANKS`` and to lane ``s mod GX_LANES``, so each lane of
