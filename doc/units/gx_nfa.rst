@@ -155,7 +155,7 @@ Lane pipeline
        the group of twelve target slots to the output FIFO of its step, queue
        the wildcard probe, and spawn a continuation on the overflow bit
    * - O
-     - ``g_offer[*].gx_nfa_rf_*_q``
+     - ``u_offer.g_offer[*].gx_nfa_rf_*_q``
      - Hold the next two targets of each step tag for the collector, and
        refill them from the head of the step's output FIFO
 
