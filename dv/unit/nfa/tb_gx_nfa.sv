@@ -630,7 +630,7 @@ module tb_gx_nfa;
   int stream_cancels = 0;
   always @(posedge clk) begin
     if (u_nfa.gx_nfa_launch_stream) stream_launches++;
-    if (u_nfa.gx_nfa_fall_back) stream_fallbacks++;
+    if (u_nfa.u_issue.gx_nfa_fall_back) stream_fallbacks++;
     stream_cancels += u_nfa.u_gx_nfa_chk.lane_cancels;
   end
 
