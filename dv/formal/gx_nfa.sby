@@ -18,6 +18,7 @@ cover: smtbmc yices
 
 [script]
 read_slang -DGX_BUILD_SMALL -I. gx_ram_free.sv gx_nfa_iq.v gx_nfa_offer.v gx_nfa_lane.v gx_nfa_out.v gx_nfa_col.v gx_nfa_stream.v gx_nfa_issue.v gx_nfa_tbus.v gx_nfa.v gx_nfa_props.sv --top gx_nfa -G EARLY_RESOLVE=0
+setundef -anyseq
 prep -top gx_nfa
 flatten
 techmap t:$shiftx
