@@ -170,6 +170,9 @@ module gx_nfa_issue (
   // reads the committed segment from the stack instead, past the states it already took.
   wire gx_nfa_sc_load = gx_nfa_is_need && gx_nfa_is_stream_q && gx_nfa_sc_head_ok;
   assign gx_nfa_sc_pop = gx_nfa_sc_load;
+  // A capture that cannot take a word of the segment that comes in, so that segment is broken
+  wire gx_nfa_sc_lost = gx_nfa_sc_in && !(gx_nfa_sc_room && gx_nfa_sc_intact_in);
+
   // The parent's commit has been answered once no commit but the child's own is owed
   wire gx_nfa_fall_back = gx_nfa_is_need && gx_nfa_is_stream_q && gx_nfa_is_broken_q &&
       !gx_nfa_sc_head_ok && gx_nfa_commits_owed_q == {{(OWE_W - 1) {1'b0}}, gx_nfa_is_own_q} &&
@@ -363,7 +366,9 @@ module gx_nfa_issue (
         gx_nfa_is_step_q <= gx_nfa_fr_s;
         gx_nfa_is_pc_q <= 1'b0;
         gx_nfa_is_stream_q <= 1'b0;
-        gx_nfa_is_broken_q <= 1'b0;
+        // A child that launches in the cycle its parent's capture loses a word was let in by
+        // the intact flag of the cycle before, so it notes the loss here and falls back
+        gx_nfa_is_broken_q <= gx_nfa_sc_lost && gx_nfa_sc_seg_in == gx_nfa_fr_seq_q;
         gx_nfa_is_pend_q <= 1'b0;
         gx_nfa_is_skip_q <= {SKIP_W{1'b0}};
         gx_nfa_is_pseq_q <= gx_nfa_fr_seq_q;
@@ -404,8 +409,7 @@ module gx_nfa_issue (
       end
 
       // Note a capture that lost words of the streamed segment
-      if (gx_nfa_is_stream_q && gx_nfa_sc_in && !(gx_nfa_sc_room && gx_nfa_sc_intact_in) &&
-          gx_nfa_sc_seg_in == gx_nfa_is_pseq_q)
+      if (gx_nfa_is_stream_q && gx_nfa_sc_lost && gx_nfa_sc_seg_in == gx_nfa_is_pseq_q)
         gx_nfa_is_broken_q <= 1'b1;
 
       // Issue parent words
