@@ -51,6 +51,15 @@ module gx_nfa_chk #(
     input wire [STEP_W-1:0] gx_nfa_is_step_q,
     input wire gx_nfa_is_pend_q,
     input wire [2:0] gx_nfa_is_tag_q,
+    input wire gx_nfa_is_need,
+    input wire gx_nfa_is_stream_q,
+    input wire gx_nfa_is_broken_q,
+    input wire [1:0] gx_nfa_is_pseq_q,
+    input wire gx_nfa_sc_head_ok,
+    input wire [1:0] gx_nfa_cap_seq,
+    input wire [1:0] gx_nfa_sc_seg,
+    input wire gx_nfa_sc_open_q,
+    input wire gx_nfa_sc_intact,
     input wire gx_nfa_dv_valid,
     input wire [2:0] gx_nfa_dv_tag,
     input wire [SPW-1:0] gx_nfa_dv_dup,
@@ -200,6 +209,21 @@ module gx_nfa_chk #(
   rd_live_after_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
     gx_nfa_launch && gx_nfa_fr_newest_q |-> gx_nfa_commits_owed_q == 4'd0 || gx_nfa_launch_stream);
+
+  // A streaming child whose parent's capture lost a word must fall back to the stack, also
+  // when the word was lost in its launch cycle
+  stream_loss_noted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gx_nfa_is_active_q && gx_nfa_is_stream_q && gx_nfa_sc_seg == gx_nfa_is_pseq_q &&
+      !gx_nfa_sc_intact |-> gx_nfa_is_broken_q);
+
+  // A streaming child that waits for its parent's next word and has not fallen back waits
+  // only while that word can still come: the parent's segment has not begun or is still open
+  stream_wait_fed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gx_nfa_is_need && gx_nfa_is_stream_q && !gx_nfa_sc_head_ok && !gx_nfa_is_broken_q |->
+      gx_nfa_cap_seq + 2'd1 == gx_nfa_is_pseq_q ||
+      (gx_nfa_sc_seg == gx_nfa_is_pseq_q && gx_nfa_sc_open_q));
 
   // Steps launch into free predicate banks and issue one at a time
   launch_bank_free :
@@ -594,6 +618,15 @@ bind gx_nfa gx_nfa_chk #(
     .gx_nfa_is_step_q(gx_nfa_is_step_q),
     .gx_nfa_is_pend_q(gx_nfa_is_pend_q),
     .gx_nfa_is_tag_q(gx_nfa_is_tag_q),
+    .gx_nfa_is_need(u_issue.gx_nfa_is_need),
+    .gx_nfa_is_stream_q(gx_nfa_is_stream_q),
+    .gx_nfa_is_broken_q(u_issue.gx_nfa_is_broken_q),
+    .gx_nfa_is_pseq_q(gx_nfa_is_pseq_q),
+    .gx_nfa_sc_head_ok(gx_nfa_sc_head_ok),
+    .gx_nfa_cap_seq(gx_nfa_cap_seq),
+    .gx_nfa_sc_seg(gx_nfa_sc_seg),
+    .gx_nfa_sc_open_q(u_stream.gx_nfa_sc_open_q),
+    .gx_nfa_sc_intact(gx_nfa_sc_intact),
     .gx_nfa_dv_valid(gx_nfa_dv_valid),
     .gx_nfa_dv_tag(gx_nfa_dv_tag),
     .gx_nfa_dv_dup(gx_nfa_dv_dup),
