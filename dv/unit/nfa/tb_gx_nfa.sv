@@ -435,6 +435,16 @@ module tb_gx_nfa;
   tag_event_t events[$];
   int next_off;
 
+  // Events held until the stream queue is nearly full, with the cycles to wait after that,
+  // by the event's index
+  localparam int STREAM_WORDS = GX_SPW >= 8 ? 16 : 32;
+  localparam int FILL_MARGIN = 4;
+  int hold_for_fill[int];
+
+  function automatic void ev_hold_for_fill(input int cycles);
+    hold_for_fill[events.size()] = cycles;
+  endfunction
+
   function automatic void ev_start(input int sym, input bit empty, input int preds[$] = {});
     tag_event_t e;
     foreach (preds[p]) begin
@@ -596,6 +606,17 @@ module tb_gx_nfa;
   int waived = 0;
   int cycle = 0;
   int bound_fails = 0;
+  int bound_misses = 0;
+
+  // Note the steps in launch order, which is their resolve order, with whether each fell back
+  // from its stream to the stack. A fallback re-reads the parent's whole segment, which the
+  // bound does not allow for, so such a step is reported as a missed target, not a failure.
+  bit fell_back_fifo[$];
+  always @(posedge clk) begin
+    if (u_nfa.gx_nfa_launch) fell_back_fifo.push_back(1'b0);
+    if (u_nfa.u_issue.gx_nfa_fall_back && fell_back_fifo.size() != 0)
+      fell_back_fifo[fell_back_fifo.size()-1] = 1'b1;
+  end
   int worst_slack = 1 << 30;
   step_t got_steps[$];
   int back_doc = 0;
@@ -628,8 +649,13 @@ module tb_gx_nfa;
   int stream_launches = 0;
   int stream_fallbacks = 0;
   int stream_cancels = 0;
+  int stream_launch_losses = 0;
   always @(posedge clk) begin
     if (u_nfa.gx_nfa_launch_stream) stream_launches++;
+    if (u_nfa.gx_nfa_launch_stream && u_nfa.gx_nfa_sc_in &&
+        !(u_nfa.gx_nfa_sc_room && u_nfa.gx_nfa_sc_intact_in) &&
+        u_nfa.gx_nfa_sc_seg_in == u_nfa.gx_nfa_fr_seq_q)
+      stream_launch_losses++;
     if (u_nfa.u_issue.gx_nfa_fall_back) stream_fallbacks++;
     stream_cancels += u_nfa.u_gx_nfa_chk.lane_cancels;
   end
@@ -680,7 +706,9 @@ module tb_gx_nfa;
       int allowed;
       int hops;
       int from;
+      bit fell_back;
       step_t st;
+      fell_back = fell_back_fifo.size() != 0 ? fell_back_fifo.pop_front() : 1'b0;
       // The step ran from its start to the cycle before this one
       took = u_nfa.u_gx_nfa_chk.step_cycles_q;
       from = cycle - 1 - took - u_nfa.u_gx_nfa_chk.step_wait_q;
@@ -696,7 +724,11 @@ module tb_gx_nfa;
       end else if (allowed - took < worst_slack) begin
         worst_slack = allowed - took;
       end
-      if (took > allowed) begin
+      if (took > allowed && fell_back) begin
+        bound_misses++;
+        $display("MISS progress: a step of %0d parent states that fell back to the stack took %0d cycles, bound %0d, at cycle %0d",
+                 u_nfa.u_gx_nfa_chk.step_states_q, took, allowed, cycle);
+      end else if (took > allowed) begin
         bound_fails++;
         fail($sformatf(
              "step took %0d cycles, bound %0d (parent %0d) at cycle %0d",
@@ -767,6 +799,16 @@ module tb_gx_nfa;
     int waited;
     foreach (events[n]) begin
       while (te_gap > 0 && ($urandom % 100) < te_gap) @(posedge clk);
+      if (hold_for_fill.exists(n)) begin
+        gx_prd_te_valid <= 1'b0;
+        waited = 0;
+        while (u_nfa.u_stream.gx_nfa_sc_count_q + FILL_MARGIN < STREAM_WORDS && waited < 100000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (waited == 100000) fail("stream queue never filled");
+        repeat (hold_for_fill[n]) @(posedge clk);
+      end
       gx_prd_te_valid <= 1'b1;
       gx_prd_te_kind <= events[n].kind;
       gx_prd_te_sym <= events[n].sym;
@@ -959,6 +1001,7 @@ module tb_gx_nfa;
     end
     worst_slack = 1 << 30;
     events = {};
+    hold_for_fill.delete();
   endtask
 
   // Cases
@@ -1493,6 +1536,37 @@ module tb_gx_nfa;
     ev_doc_end();
   endtask
 
+  // A first child whose start tag comes as its parent's last operation meets a full stream
+  // queue. The parent is one state whose satisfied keys give two targets each, so its
+  // operations carry two targets each, and about STREAM_WORDS + 1 of them fill the queue
+  // exactly when its commit comes. The child's tag waits until the queue is nearly full and
+  // then a few cycles more, with a different count and key count in each document, so that
+  // in some of them the child launches in the very cycle the capture loses the commit word.
+  // That child must fall back to the stack, because no later word of its parent comes.
+  localparam int LATE_HOLDS = 12;
+  localparam int LATE_KEYS = 4;
+
+  task automatic case_stream_late_child();
+    new_image(S0, 4);
+    set_hdr(S0, 0, 0, 0, tgt(41, 0), 0, 0);
+    set_hdr(41, 1, 0, 0, 0, 0, 0);
+    add_trans(41, SYM_C, GX_PKEY_NONE, tgt(100, 0), tgt(101, 0));
+    for (int p = 0; p < STREAM_WORDS; p++)
+      add_trans(41, SYM_C, p, tgt(102 + 2 * p, 0), tgt(103 + 2 * p, 0));
+    for (int keys = STREAM_WORDS - LATE_KEYS + 1; keys <= STREAM_WORDS; keys++) begin
+      int preds[$];
+      for (int p = 0; p < keys; p++) preds.push_back(p);
+      for (int hold = 0; hold < LATE_HOLDS; hold++) begin
+        ev_start(SYM_A, 0);
+        ev_start(SYM_C, 0, preds);
+        ev_hold_for_fill(hold);
+        ev_start(SYM_B, 1);
+        repeat (2) ev_end();
+        ev_doc_end();
+      end
+    end
+  endtask
+
   // A spread state with 32 predicated keys placed over every bank, and its parent in a stream
   task automatic case_spread();
     int preds[$];
@@ -1643,9 +1717,12 @@ module tb_gx_nfa;
     run_case("parent set of 512 states feeding a streaming child");
     case_spread();
     run_case("spread state with 32 predicated keys over the banks");
-    $display("case streaming coverage: %0d streamed launches, %0d fallbacks to the stack, %0d duplicates cancelled in the lanes",
-             stream_launches, stream_fallbacks, stream_cancels);
-    if (stream_launches == 0 || stream_fallbacks == 0 || stream_cancels == 0) begin
+    case_stream_late_child();
+    run_case("first child launched as its parent's capture loses a word");
+    $display("case streaming coverage: %0d streamed launches, %0d of them as the capture lost a word, %0d fallbacks to the stack, %0d duplicates cancelled in the lanes",
+             stream_launches, stream_launch_losses, stream_fallbacks, stream_cancels);
+    if (stream_launches == 0 || stream_launch_losses == 0 || stream_fallbacks == 0 ||
+        stream_cancels == 0) begin
       $display("  FAIL a streaming path was not reached");
       failed++;
     end else begin
@@ -1662,8 +1739,13 @@ module tb_gx_nfa;
     end else begin
       passed++;
     end
+    if (bound_misses != 0) $display("misses: progress %0d", bound_misses);
+    else $display("misses: none");
+    if (failed == 0 && bound_misses != 0) $display("misses only");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("gx_nfa unit test failed");
+    else if (bound_misses != 0)
+      $error("customer targets missed, no check failed (%0d misses)", bound_misses);
     $finish;
   end
 
