@@ -5,7 +5,8 @@ The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan, and again later by a second reading of both. The
 change to eight lanes in the large build was reviewed once more with the unit
 documents of the NFA, stack and result units (rows R16 to R19), and the
-second revision of the step loop in the same way (rows R20 to R24). Each
+second revision of the step loop in the same way (rows R20 to R24). Row R25
+is a fault that the random stress test of the step loop found later. Each
 row gives the failing case they showed, its severity, the fix now in the
 design, and the test or run that covers it. The tests are named as
 ``make test`` lists them (``dv/tests.list``), and the runs by their make
@@ -273,3 +274,22 @@ target.
        in-flight compare already absorbs the second copy
      - ``make synth``, of ``gx_nfa`` alone and of the whole large build,
        with positive slack required at 480 MHz
+   * - R25
+     - The large build with 64 queries whose states are numbered in trie
+       order, on the well-formed document of case
+       ``loop_hang_in_order_large`` (nested runs of ``d``). A first child's
+       start tag reached the front in the cycle in which its parent's commit
+       met a full stream queue. The child was let in to stream by the
+       capture's state of the cycle before, the loss of the commit word was
+       never noted for it, and it waited for that word in the issue stage
+       forever. Its step never closed, its credit never came back, and the
+       block stopped taking input
+     - high
+     - The issue stage notes a word that the capture loses in the launch
+       cycle against the launching child's parent segment, and the child
+       falls back to the stack. The bound checker asserts that a streaming
+       child whose capture broke has noted it (``stream_loss_noted``) and
+       waits only for a word that can still come (``stream_wait_fed``)
+     - ``top_stress_loop_large`` (the case is replayed first), and
+       ``nfa_unit_*`` (late child case, which stops on the unit test's
+       watchdog without the fix)

@@ -111,6 +111,17 @@ has been answered, and then reads the committed segment from ``gx_stk``,
 dropping as many states from its start as the streamed words kept after
 dedup.
 
+The front decides whether a child may stream from the capture's registered
+state, so a child can launch in the very cycle in which the capture loses its
+first word of the parent. The issue stage notes that loss at the launch, from
+the same operation that the capture refuses, and the child falls back like
+any other child whose capture broke. This matters most when the lost word is
+the parent's commit, because no later word of the parent comes to show the
+loss, and the child would otherwise wait for the commit word in the issue
+stage forever. The note costs a two-bit compare and a gate in front of the
+issue stage's ``gx_nfa_is_broken_q``, from signals that already fed that
+register.
+
 A document's root step waits until the back has sent the previous document's
 end, so that it does not carry that document's last pops.
 
@@ -429,6 +440,13 @@ These cases exceed the bound:
   the child more lane cycles than its parent count.
 * The collector waits while the accept queue lacks room, so a step is late
   when ``gx_res`` falls behind the accept events of a document.
+* A first child that falls back to the stack reads its parent's whole
+  segment again and drops the states it streamed, so it spends one read
+  cycle on every word of the segment besides its own states. The fallback
+  needs a full stream queue, which in the small build holds 32 words of two
+  states, so such a child exceeds the bound there. In ``nfa_unit_small`` a
+  child of 66 parent states that fell back takes 99 cycles against 82 (known
+  issue).
 
 Figures on the payment corpus
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -614,10 +632,18 @@ child streams, a table fault in a parent whose child streams, a document
 end and an upstream exception while a child streams, an empty first child
 followed by its siblings, a spread state with 32 predicated keys over the
 banks, and a parent set of 512 states that overflows the
-stream queue and sends its child back to the stack. The descendant and copy
+stream queue and sends its child back to the stack. In the late child case
+the parent's last operation, its commit, meets a full stream queue, and the
+child's start tag comes a different number of cycles after the queue is
+nearly full in each document, so that one child launches in the cycle the
+capture loses the commit word. The descendant and copy
 cases stream marked duplicates that the verdict cancels in the lanes. The
-test prints how many children streamed, fell back to the stack and had
-duplicates cancelled, and fails when any of the three is zero.
+test prints how many children streamed, how many of them launched as the
+capture lost a word, fell back to the stack and had duplicates cancelled,
+and fails when any of the four is zero. A step that fell back to the stack
+and exceeds its bound is reported as a missed progress target
+(``MISS progress``) rather than a failure, for the reason given under
+Budgets.
 
 The checker holds the handshake, queue, lane queue, credit and idle
 assertions, and checks that each accepting state is sent once per document,
@@ -625,4 +651,8 @@ that nothing but ``DOC_END`` follows an exception, that an operation carries
 at most one marked state per dedup bank, that the collector takes only
 offered targets and closes a step with no offer of it left, and that a first
 child that reads its parent from the stack launches only after its parent's
-commit has left.
+commit has left. Two assertions keep a streaming child from waiting on a
+word that cannot come: ``stream_loss_noted`` checks that a child whose
+parent's capture lost a word has noted the loss and will fall back, and
+``stream_wait_fed`` checks that a child waits for its parent's next word only
+while the parent's segment has not begun or is still open.
