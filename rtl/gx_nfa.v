@@ -316,6 +316,13 @@ module gx_nfa #(
       gx_nfa_ev_other_go || gx_nfa_ev_pred_drop || gx_nfa_ev_unknown;
   wire gx_nfa_bq_push = gx_nfa_launch || (gx_nfa_ev_other_go && !gx_nfa_ev_other_drop);
   wire gx_nfa_fr_end_go = gx_nfa_ev_other_go && gx_nfa_ev_kind == GX_TE_DOC_END;
+
+  // A start tag dropped after a failure leaves the predicates that were collected for it before
+  // the failure arrived in the front's bank. Empty the bank when the tag is dropped and again at
+  // the document end, because the next launch, the next document's root, would take them.
+  wire gx_nfa_pb_flush = (gx_nfa_fr_dropped_start || gx_nfa_fr_end_go) &&
+      !gx_nfa_pb_busy_q[gx_nfa_fr_s];
+
   reg [1:0] gx_nfa_bq_kind;
   always @* begin
     case (gx_nfa_ev_kind)
@@ -633,6 +640,9 @@ module gx_nfa #(
         if (gx_nfa_ev_kind == GX_TE_END) gx_nfa_fr_depth_q <= gx_nfa_fr_depth_q - 1'b1;
         else gx_nfa_fr_depth_q <= {GX_DEPTH_W{1'b0}};
       end
+
+      // Forget the predicates of a dropped start tag
+      if (gx_nfa_pb_flush) gx_nfa_pb_count_q[gx_nfa_fr_s] <= 6'd0;
 
       // Release a closed step's context
       if (gx_nfa_step_close) begin
