@@ -41,6 +41,8 @@ module gx_nfa_chk #(
     input wire gx_nfa_rd_req,
     input wire gx_nfa_fr_newest_q,
     input wire gx_nfa_launch,
+    input wire [5:0] gx_nfa_launch_preds,
+    input wire gx_nfa_pred_write,
     input wire gx_nfa_launch_stream,
     input wire [STEP_W-1:0] gx_nfa_launch_step,
     input wire gx_nfa_is_active_q,
@@ -290,6 +292,19 @@ module gx_nfa_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) credit_owed >= 0);
   credit_back_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_idle |-> credit_owed == 0);
+
+  // Predicates written since the last start tag or document end left the front. A step must
+  // launch with exactly these, so a dropped tag's predicates never reach a later step.
+  reg [5:0] tag_preds_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tag_preds_q <= 6'd0;
+    else if (gx_nfa_tq_pop && (gx_nfa_ev_kind == TE_START || gx_nfa_ev_kind == TE_DOC_END))
+      tag_preds_q <= 6'd0;
+    else if (gx_nfa_pred_write) tag_preds_q <= tag_preds_q + 1'b1;
+  end
+  launch_own_preds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gx_nfa_launch |-> gx_nfa_launch_preds == tag_preds_q);
 
   // Pulses
   table_ack_pulse :
@@ -584,6 +599,8 @@ bind gx_nfa gx_nfa_chk #(
     .gx_nfa_rd_req(gx_nfa_rd_req),
     .gx_nfa_fr_newest_q(gx_nfa_fr_newest_q),
     .gx_nfa_launch(gx_nfa_launch),
+    .gx_nfa_launch_preds(gx_nfa_pb_count_q[gx_nfa_fr_s]),
+    .gx_nfa_pred_write(gx_nfa_pred_write),
     .gx_nfa_launch_stream(gx_nfa_launch_stream),
     .gx_nfa_launch_step(gx_nfa_fr_s),
     .gx_nfa_is_active_q(gx_nfa_is_active_q),
