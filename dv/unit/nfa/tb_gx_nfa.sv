@@ -1228,6 +1228,47 @@ module tb_gx_nfa;
     end
   endtask
 
+  // Predicated start tags dropped after ACTIVE, then a document whose root matches only with
+  // their predicate
+  task automatic case_active_preds();
+    int k_self = 0;
+    int r_leaf = 0;
+    int levels = 0;
+    for (int k = 4; k <= 96 && levels == 0; k++) begin
+      for (int r = 0; r <= k && levels == 0; r++) begin
+        int used = 1;
+        for (int n = 1; n < GX_DEPTH && used < GX_ACTIVE; n++) begin
+          used += (n < k ? n : k) + (n - 1 < r ? n - 1 : r);
+          if (used == GX_ACTIVE) begin
+            k_self = k;
+            r_leaf = r;
+            levels = n;
+          end
+        end
+      end
+    end
+    new_image(S0, 2);
+    set_hdr(S0, 1, 0, 0, 0, 0, tgt(1000, 1));
+    add_trans(S0, SYM_A, 5, tgt(0, 0), 0);
+    for (int j = 0; j < k_self; j++)
+      set_hdr(1000 + j, 0, 0, 1, j < r_leaf ? tgt(1200 + j, 0) : 0, 0, j + 1 < k_self ? tgt(
+              1000 + j + 1, 1) : 0);
+
+    // Pass ACTIVE at the last C, then send predicated tags that must be discarded
+    ev_start(SYM_A, 0);
+    repeat (levels) ev_start(SYM_C, 0);
+    repeat (3) ev_start(SYM_C, 0, '{5});
+    ev_start(SYM_A, 1, '{5});
+    repeat (levels + 4) ev_end();
+    ev_doc_end();
+
+    // Expect no match without the attribute, and a match with it
+    ev_start(SYM_A, 1);
+    ev_doc_end();
+    ev_start(SYM_A, 1, '{5});
+    ev_doc_end();
+  endtask
+
   // Wide sibling runs at one depth
   task automatic case_siblings();
     new_image(S0, 4);
@@ -1625,6 +1666,8 @@ module tb_gx_nfa;
     te_gap = 0;
     case_active();
     run_case("active-state capacity");
+    case_active_preds();
+    run_case("predicated tags dropped after ACTIVE and the next document");
     case_sibling_rate();
     run_case("sibling step rate");
     case_tree(0);
