@@ -263,8 +263,12 @@ queued accept events, and then drops the document's accept events up to its
 the back has not yet queued for the output. A failure raised while that count
 is zero belongs to the front's own document, and the front drops the rest of
 its tag events up to ``DOC_END``, returning the credit of each dropped
-``START`` at once. A second document's failure waits until the first one's
-exception has gone out.
+``START`` at once. The ``PRED`` items of a start tag can reach the front's
+predicate bank before the failure does, while the tag's ``START`` waits to
+launch. The front therefore empties its bank when it drops a ``START`` and
+again when it takes a ``DOC_END``, so the next document's root step sees
+only its own predicates. A second document's failure waits until the first
+one's exception has gone out.
 
 ``gx_res`` takes one accept event a cycle.
 
@@ -275,6 +279,9 @@ Hazards
   chain walk of one step from blocking the other one's groups.
 * A predicate bank is reused only after the collector has closed the step
   that used it, so a lane never compares against a later step's predicates.
+* A start tag dropped after a failure may already hold predicates in the
+  front's bank. The drop and every document end empty the bank, because no
+  step of the failed document will close it.
 * Two copies of one marked state never reach the dedup table in one
   operation. The collector defers the second to a later cycle, where the
   in-flight compare of ``gx_stk`` catches it.
@@ -607,8 +614,10 @@ check for steps in flight during a chain walk or a generation hold of
 ``gx_stk`` (it prints how many). Besides the cases of the single-lane design
 it runs a tree whose last level has 81 states (64 in the small build) spread
 evenly over the lanes, the same tree with every state of the last level in
-lane 0, a table fault in one lane among overlapping steps, and an ACTIVE
-overflow with sibling steps in flight around it. The streaming cases are an
+lane 0, a table fault in one lane among overlapping steps, an ACTIVE
+overflow with sibling steps in flight around it, and predicated start tags
+dropped after an ACTIVE overflow followed by a document whose root step
+matches only with their predicate. The streaming cases are an
 ACTIVE limit reached exactly and passed by one in a parent whose first
 child streams, a table fault in a parent whose child streams, a document
 end and an upstream exception while a child streams, an empty first child
@@ -625,4 +634,6 @@ that nothing but ``DOC_END`` follows an exception, that an operation carries
 at most one marked state per dedup bank, that the collector takes only
 offered targets and closes a step with no offer of it left, and that a first
 child that reads its parent from the stack launches only after its parent's
-commit has left.
+commit has left. It also checks that every step launches with exactly the
+predicates written since the last ``START`` or ``DOC_END`` left the front
+(``launch_own_preds``).
