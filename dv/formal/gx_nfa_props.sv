@@ -44,7 +44,12 @@ module gx_nfa_props #(
     input logic             gx_nfa_rd_req,
     input logic             gx_stk_pw_valid,
     input logic             gx_nfa_pw_ready,
-    input logic             gx_stk_pw_last
+    input logic             gx_stk_pw_last,
+    input logic             gx_nfa_tq_pop,
+    input logic [      2:0] gx_nfa_ev_kind,
+    input logic             gx_nfa_pred_write,
+    input logic             gx_nfa_launch,
+    input logic [      5:0] gx_nfa_launch_preds
 );
 
   localparam logic [2:0] TE_PRED = 3'd1;
@@ -329,6 +334,21 @@ module gx_nfa_props #(
   one_read_open :
   assert property (@(posedge clk) !(rst_n && gx_nfa_rd_req) || !read_open);
 
+  // Count the predicates written since the last start tag or document end left the front.
+  // This check reads the front's queue and predicate bank, not only the ports.
+  logic [5:0] tag_preds = '0;
+  always @(posedge clk) begin
+    if (!rst_n) tag_preds <= '0;
+    else if (gx_nfa_tq_pop && (gx_nfa_ev_kind == TE_START || gx_nfa_ev_kind == TE_DOC_END))
+      tag_preds <= '0;
+    else if (gx_nfa_pred_write) tag_preds <= tag_preds + 1'b1;
+  end
+
+  // Check that a step launches with the predicates of its own start tag only, so that a tag
+  // dropped after a failure passes none to a later step
+  launch_own_preds :
+  assert property (@(posedge clk) !(rst_n && gx_nfa_launch) || gx_nfa_launch_preds == tag_preds);
+
   // Reach the failing step's exception, and idle with a credit back
   step_exc_sent :
   cover property (@(posedge clk) ae_take && ae_witness && gx_nfa_ae_kind == AE_EXC && exc_step);
@@ -383,5 +403,10 @@ bind gx_nfa gx_nfa_props #(
     .gx_nfa_rd_req    (gx_nfa_rd_req),
     .gx_stk_pw_valid  (gx_stk_pw_valid),
     .gx_nfa_pw_ready  (gx_nfa_pw_ready),
-    .gx_stk_pw_last   (gx_stk_pw_last)
+    .gx_stk_pw_last   (gx_stk_pw_last),
+    .gx_nfa_tq_pop    (gx_nfa_tq_pop),
+    .gx_nfa_ev_kind   (gx_nfa_ev_kind),
+    .gx_nfa_pred_write(gx_nfa_pred_write),
+    .gx_nfa_launch    (gx_nfa_launch),
+    .gx_nfa_launch_preds(gx_nfa_pb_count_q[gx_nfa_fr_s])
 );

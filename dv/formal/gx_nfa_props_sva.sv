@@ -28,7 +28,12 @@ module gx_nfa_props_sva #(
     input logic             gx_nfa_rd_req,
     input logic             gx_stk_pw_valid,
     input logic             gx_nfa_pw_ready,
-    input logic             gx_stk_pw_last
+    input logic             gx_stk_pw_last,
+    input logic             gx_nfa_tq_pop,
+    input logic [      2:0] gx_nfa_ev_kind,
+    input logic             gx_nfa_pred_write,
+    input logic             gx_nfa_launch,
+    input logic [      5:0] gx_nfa_launch_preds
 );
 
   localparam logic [2:0] TE_START = 3'd2;
@@ -206,6 +211,18 @@ module gx_nfa_props_sva #(
   one_read_open :
   assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_rd_req |-> !read_open);
 
+  // Check that a step launches with the predicates of its own start tag only
+  logic [5:0] tag_preds;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tag_preds <= '0;
+    else if (gx_nfa_tq_pop && (gx_nfa_ev_kind == TE_START || gx_nfa_ev_kind == TE_DOC_END))
+      tag_preds <= '0;
+    else if (gx_nfa_pred_write) tag_preds <= tag_preds + 1'b1;
+  end
+  launch_own_preds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gx_nfa_launch |-> gx_nfa_launch_preds == tag_preds);
+
 endmodule
 
 bind gx_nfa gx_nfa_props_sva #(
@@ -237,5 +254,10 @@ bind gx_nfa gx_nfa_props_sva #(
     .gx_nfa_rd_req     (gx_nfa_rd_req),
     .gx_stk_pw_valid   (gx_stk_pw_valid),
     .gx_nfa_pw_ready   (gx_nfa_pw_ready),
-    .gx_stk_pw_last    (gx_stk_pw_last)
+    .gx_stk_pw_last    (gx_stk_pw_last),
+    .gx_nfa_tq_pop     (gx_nfa_tq_pop),
+    .gx_nfa_ev_kind    (gx_nfa_ev_kind),
+    .gx_nfa_pred_write (gx_nfa_pred_write),
+    .gx_nfa_launch     (gx_nfa_launch),
+    .gx_nfa_launch_preds(gx_nfa_pb_count_q[gx_nfa_fr_s])
 );
