@@ -5,7 +5,9 @@ The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan, and again later by a second reading of both. The
 change to eight lanes in the large build was reviewed once more with the unit
 documents of the NFA, stack and result units (rows R16 to R19), and the
-second revision of the step loop in the same way (rows R20 to R24). Each
+second revision of the step loop in the same way (rows R20 to R24). Row R25
+is a fault that the random stress test of the step loop found later, kept
+in the same form. Each
 row gives the failing case they showed, its severity, the fix now in the
 design, and the test or run that covers it. The tests are named as
 ``make test`` lists them (``dv/tests.list``), and the runs by their make
@@ -273,3 +275,20 @@ target.
        in-flight compare already absorbs the second copy
      - ``make synth``, of ``gx_nfa`` alone and of the whole large build,
        with positive slack required at 480 MHz
+   * - R25
+     - The small build with 83 queries, on a document that passes ACTIVE at
+       the twelfth nested ``Nm`` and then opens two more ``Nm`` and
+       ``<Nm p='EUR'>``. The ``PRED`` item of the last tag entered the step
+       engine's front predicate bank before the failure reached the front,
+       the tag's ``START`` was dropped, and the bank kept its count, so the
+       next document ``<a><a><Nm><a><a/></a></Nm></a></a>`` matched
+       ``//a[@p='EUR']//a//Nm//a//*``
+     - high
+     - The front empties its predicate bank when it drops a ``START`` and
+       when it takes a ``DOC_END``
+     - ``top_stress_loop_small`` (cases ``loop_after_active_*_small``),
+       ``nfa_unit_*`` (predicated tags dropped after ACTIVE), the checker's
+       ``launch_own_preds`` and the proof ``gx_nfa_pred``. The large build's
+       case (``loop_after_active_*_large`` in ``top_stress_loop_large``)
+       passed before the fix too, because the work credits hold the dropped
+       tag upstream until the failure has reached the front
