@@ -49,7 +49,7 @@ module gx_nfa_props #(
     input logic [      2:0] gx_nfa_ev_kind,
     input logic             gx_nfa_pred_write,
     input logic             gx_nfa_launch,
-    input logic [      5:0] gx_nfa_launch_preds
+    input logic [      5:0] gx_nfa_fr_preds
 );
 
   localparam logic [2:0] TE_PRED = 3'd1;
@@ -347,7 +347,7 @@ module gx_nfa_props #(
   // Check that a step launches with the predicates of its own start tag only, so that a tag
   // dropped after a failure passes none to a later step
   launch_own_preds :
-  assert property (@(posedge clk) !(rst_n && gx_nfa_launch) || gx_nfa_launch_preds == tag_preds);
+  assert property (@(posedge clk) !(rst_n && gx_nfa_launch) || gx_nfa_fr_preds == tag_preds);
 
   // Reach the failing step's exception, and idle with a credit back
   step_exc_sent :
@@ -408,5 +408,5 @@ bind gx_nfa gx_nfa_props #(
     .gx_nfa_ev_kind   (gx_nfa_ev_kind),
     .gx_nfa_pred_write(gx_nfa_pred_write),
     .gx_nfa_launch    (gx_nfa_launch),
-    .gx_nfa_launch_preds(gx_nfa_pb_count_q[gx_nfa_fr_s])
+    .gx_nfa_fr_preds  (gx_nfa_pb_count_q[gx_nfa_fr_s])
 );

@@ -33,7 +33,7 @@ module gx_nfa_props_sva #(
     input logic [      2:0] gx_nfa_ev_kind,
     input logic             gx_nfa_pred_write,
     input logic             gx_nfa_launch,
-    input logic [      5:0] gx_nfa_launch_preds
+    input logic [      5:0] gx_nfa_fr_preds
 );
 
   localparam logic [2:0] TE_START = 3'd2;
@@ -221,7 +221,7 @@ module gx_nfa_props_sva #(
   end
   launch_own_preds :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   gx_nfa_launch |-> gx_nfa_launch_preds == tag_preds);
+                   gx_nfa_launch |-> gx_nfa_fr_preds == tag_preds);
 
 endmodule
 
@@ -259,5 +259,5 @@ bind gx_nfa gx_nfa_props_sva #(
     .gx_nfa_ev_kind    (gx_nfa_ev_kind),
     .gx_nfa_pred_write (gx_nfa_pred_write),
     .gx_nfa_launch     (gx_nfa_launch),
-    .gx_nfa_launch_preds(gx_nfa_pb_count_q[gx_nfa_fr_s])
+    .gx_nfa_fr_preds   (gx_nfa_pb_count_q[gx_nfa_fr_s])
 );
