@@ -460,9 +460,8 @@ Figures on the payment corpus
 
 ``make test TEST_ONLY=top_payment`` runs the corpus in both builds with no
 output backpressure and the input always valid. The figures below are from
-that target with ``GX_CREDITS`` at 5 and the lexer and end path of this
-revision, which take about 40 cycles from the last beat to the header with
-the step engine idle.
+that target with ``GX_CREDITS`` at 3, streaming first children and the
+shorter end path.
 
 .. list-table::
    :header-rows: 1
@@ -472,30 +471,27 @@ the step engine idle.
      - Small
      - Target
    * - Throughput, bytes a cycle
-     - 2.587
-     - 1.000
+     - 2.718
+     - 0.997
      - 2.5 large, 0.9 small
-   * - Worst result header after the last beat, cycles
-     - 81
-     - 48
+   * - Result header after the last beat, cycles
+     - 24 to 82
+     - 24 to 28
      - 48
    * - Documents with the header over 48 cycles
-     - 24 of 96
+     - 3 of 96
      - none of 96
      - none
    * - Steps past parent count plus 16
-     - 22 of 12,918, worst by 37 cycles
-     - none of 13,221, worst slack 8 cycles
+     - 36 of 12,918, worst by 27 cycles
+     - none of 13,221, worst slack 7 cycles
      - none
 
-In the large build 60 of the 96 headers come 40 to 47 cycles after the last
-beat, 26 come 48 to 55 cycles after it and 10 later, so most of the latency
-is the end path. The late steps of the large build are siblings that issue
-behind an unrelated step of 68 to 81 parent states whose targets still fill
-the collector, and the streaming children of such siblings. A step that holds
+The late steps of the large build are siblings that issue behind an
+unrelated step of 68 to 81 parent states whose targets still fill the
+collector, and the streaming children of such siblings. A step that holds
 its launch until the other open step's states have passed the lanes did not
-shorten them (98 instead of 101 cycles for the worst) and cost throughput
-(2.492 bytes a cycle), so it was not kept.
+shorten them and cost throughput, so it was not kept.
 
 Timing
 ~~~~~~
