@@ -1233,11 +1233,11 @@ module tb_gx_nfa;
     ev_doc_end();
   endtask
 
-  // Sets that fill the active-state entries exactly, and one entry more
-  task automatic case_active();
-    int k_self = 0;
-    int r_leaf = 0;
-    int levels = 0;
+  // Find a chain of self-loop states and leaves whose sets fill the active-state entries exactly
+  task automatic active_shape(output int k_self, output int r_leaf, output int levels);
+    k_self = 0;
+    r_leaf = 0;
+    levels = 0;
     for (int k = 4; k <= 96 && levels == 0; k++) begin
       for (int r = 0; r <= k && levels == 0; r++) begin
         int used = 1;
@@ -1251,6 +1251,14 @@ module tb_gx_nfa;
         end
       end
     end
+  endtask
+
+  // Sets that fill the active-state entries exactly, and one entry more
+  task automatic case_active();
+    int k_self;
+    int r_leaf;
+    int levels;
+    active_shape(k_self, r_leaf, levels);
     $display("  %0d self-loop states, %0d leaves, %0d levels", k_self, r_leaf, levels);
     new_image(S0, 2);
     set_hdr(S0, 1, 0, 0, 0, 0, tgt(1000, 1));
@@ -1274,22 +1282,10 @@ module tb_gx_nfa;
   // Predicated start tags dropped after ACTIVE, then a document whose root matches only with
   // their predicate
   task automatic case_active_preds();
-    int k_self = 0;
-    int r_leaf = 0;
-    int levels = 0;
-    for (int k = 4; k <= 96 && levels == 0; k++) begin
-      for (int r = 0; r <= k && levels == 0; r++) begin
-        int used = 1;
-        for (int n = 1; n < GX_DEPTH && used < GX_ACTIVE; n++) begin
-          used += (n < k ? n : k) + (n - 1 < r ? n - 1 : r);
-          if (used == GX_ACTIVE) begin
-            k_self = k;
-            r_leaf = r;
-            levels = n;
-          end
-        end
-      end
-    end
+    int k_self;
+    int r_leaf;
+    int levels;
+    active_shape(k_self, r_leaf, levels);
     new_image(S0, 2);
     set_hdr(S0, 1, 0, 0, 0, 0, tgt(1000, 1));
     add_trans(S0, SYM_A, 5, tgt(0, 0), 0);
@@ -1432,22 +1428,10 @@ module tb_gx_nfa;
 
   // Streaming first children: ACTIVE reached and passed in a parent whose child streams
   task automatic case_stream_active();
-    int k_self = 0;
-    int r_leaf = 0;
-    int levels = 0;
-    for (int k = 4; k <= 96 && levels == 0; k++) begin
-      for (int r = 0; r <= k && levels == 0; r++) begin
-        int used = 1;
-        for (int n = 1; n < GX_DEPTH && used < GX_ACTIVE; n++) begin
-          used += (n < k ? n : k) + (n - 1 < r ? n - 1 : r);
-          if (used == GX_ACTIVE) begin
-            k_self = k;
-            r_leaf = r;
-            levels = n;
-          end
-        end
-      end
-    end
+    int k_self;
+    int r_leaf;
+    int levels;
+    active_shape(k_self, r_leaf, levels);
     new_image(S0, 2);
     set_hdr(S0, 1, 0, 0, 0, 0, tgt(1000, 1));
     for (int j = 0; j < k_self; j++)
