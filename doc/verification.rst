@@ -630,10 +630,10 @@ Continuous integration
 ``.ci/run`` installs the packages it needs, checks that every tool is on the
 path and runs lint, elab, test, mutants, formal and coverage. The proofs and
 the coverage run start first and go on beside lint, elab, test and then
-mutants. The tests and the planted faults get half the cores as ``JOBS``, and
-coverage gets all of them, so that coverage, the longest step, takes over the
-machine once the tests are done. ``CI_JOBS`` sets that half when you share
-the machine. Every line of output is marked with the name of its step. At the
-end the script prints the wall-clock and CPU time and the exit code of each
-step and the total, and it exits with 1 when any step failed or left no
-status.
+mutants. Coverage and the proofs take half of the cores each as ``JOBS`` and
+the tests and planted faults 3/8, so the machine is oversubscribed while all
+three run. ``CI_COVERAGE_JOBS``, ``CI_FORMAL_JOBS`` and ``CI_JOBS`` change the
+shares when you share the machine. Every line of output is marked with the
+name of its step. At the end the script prints the wall-clock and CPU time
+and the exit code of each step and the total, and it exits with 1 when any
+step failed or left no status.
