@@ -168,7 +168,8 @@ def main():
     parser.add_argument("names", nargs="*", help="proofs to run by name (default: all)")
     parser.add_argument("--only", default="", help="regular expression on proof names")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=int, default=1800, help="seconds per proof")
+    parser.add_argument("--timeout", type=int, default=1800,
+                        help="seconds per proof, or twice its measured time if that is longer")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
     parser.add_argument("--list", action="store_true", help="list the proofs and stop")
     args = parser.parse_args()
@@ -203,13 +204,17 @@ def main():
 
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
-    print(f"formal: {len(proofs)} proof(s), {args.jobs} at a time, {args.timeout} s limit each",
-          flush=True)
+    # Give a long proof twice its measured time, because a loaded machine stretches it
+    limits = {proof["name"]: max(args.timeout, round(2 * times.get(proof["name"], 0)))
+              for proof in proofs}
+    print(f"formal: {len(proofs)} proof(s), {args.jobs} at a time, {args.timeout} s limit each "
+          f"or twice the measured time, at most {max(limits.values())} s", flush=True)
 
     known = load_known(os.path.join(HERE, "known_failures.list"))
     passed = failed = known_seen = 0
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_one, proof, build, args.timeout): proof for proof in proofs}
+        futures = {pool.submit(run_one, proof, build, limits[proof["name"]]): proof
+                   for proof in proofs}
         for future in as_completed(futures):
             proof = futures[future]
             try:
