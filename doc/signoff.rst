@@ -89,8 +89,8 @@ verdict fails the block. The run prints a table with these figures and the
 minutes each block took. ``PNR_UNITS=gx_sym,gx_nfa`` lays out only the units
 named, and ``PNR_STOP_AFTER=synthesis`` stops after synthesis of the blocks,
 which you can use to check that a run starts. Such a run ends with exit code
-2 and ``pnr: INCOMPLETE``. The README counts cells after synthesis; the
-layout adds mostly hold buffers.
+2 and ``pnr: INCOMPLETE``. The README counts cells after synthesis, and the
+cells that the layout adds are mostly hold buffers.
 
 Equivalence
 -----------
