@@ -154,7 +154,9 @@
 #define GX_XPF_QUERIES_SMALL         512u
 #define GX_XPF_STATES_LARGE          16384u
 #define GX_XPF_STATES_SMALL          2048u
-#define GX_XPF_TRANS_BUCKETS_LARGE   8192u
+#define GX_XPF_NFA_BANKS_LARGE       8u
+#define GX_XPF_NFA_BANKS_SMALL       2u
+#define GX_XPF_TRANS_BUCKETS_LARGE   2048u
 #define GX_XPF_TRANS_BUCKETS_SMALL   1024u
 #define GX_XPF_SYMS_LARGE            8192u
 #define GX_XPF_SYMS_SMALL            1024u
@@ -194,7 +196,7 @@
 #define GX_XPF_PRED_BANK1_LSB_SMALL  6
 #define GX_XPF_PRED_BANK_W_LARGE     9
 #define GX_XPF_PRED_BANK_W_SMALL     6
-#define GX_XPF_TRANS_HASH_W_LARGE    13
+#define GX_XPF_TRANS_HASH_W_LARGE    11
 #define GX_XPF_TRANS_HASH_W_SMALL    10
 
 /* Name hash entry, four to a bucket (selects 0 and 1) */
