@@ -23,9 +23,11 @@ served once it is complete, one at a time:
   master that holds back W until its read returns cannot hang the slave.
 
 A plain write is performed in the cycle it is served, and ``bvalid`` rises in
-the next cycle. A read is looked up in the cycle it is served and
-``rvalid`` rises in the next cycle, with ``rresp`` always OKAY. Bits 1 to 0 of
-both addresses and all of ``wstrb`` are ignored.
+the next cycle. A read is looked up in the cycle after it is served and
+``rvalid`` rises in the cycle after that, with ``rresp`` always OKAY. The
+extra cycle lets a counter event reach its counter, so that a read includes
+every result whose header word left before the read address was taken. Bits 1
+to 0 of both addresses and all of ``wstrb`` are ignored.
 
 .. list-table:: Timing of one write with AW and W together
    :header-rows: 1
@@ -104,7 +106,8 @@ staged select, address and entry. Any other value is ignored and answered
 OKAY. The command is checked in the cycle it is served:
 
 * ``DRAINED`` must be set,
-* the select must be 0 to 11,
+* the select must be one of 0 to 6, 8, 10 and 11 (7, 9 and 12 to 15 are
+  invalid),
 * the address must be below the table's size.
 
 .. list-table:: Table sizes
@@ -125,12 +128,12 @@ OKAY. The command is checked in the cycle it is served:
    * - 5
      - Predicate values
      - ``GX_PREDS``
-   * - 6, 7
+   * - 6
      - State headers
-     - ``GX_STATES / 2``
-   * - 8, 9
-     - Transition banks
-     - ``GX_TBKT``
+     - ``GX_STATES`` (``CAP_STATES``)
+   * - 8
+     - Transition buckets of every bank
+     - ``GX_NBANKS * GX_TBKT`` (``CAP_NFA_BANKS`` x ``CAP_TRANS_BUCKETS``)
    * - 10
      - Accept map
      - ``GX_QUERIES``
@@ -287,8 +290,8 @@ An event is in the same cycle as a clearing write when it is at the inputs in
 the cycle the write is served (t + 1 in the table above). The clear then wins
 and the event is lost. An event in the handshake cycle t is counted and then
 cleared, and an event in cycle t + 2 counts after the clear. A read returns
-the counter as it is in the cycle the read is served, which does not yet
-include events of the previous cycle.
+the counter as it is in the cycle after the read is served, which includes
+every event up to the cycle before the read is served.
 
 Verification
 ------------
