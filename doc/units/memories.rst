@@ -145,13 +145,13 @@ wrapper parameters with the rule above. The flop arrays are listed too.
      - 8
    * - gx_nfa
      - state headers
-     - 2 x 8,192 x 51
-     - fakeram7_2048x39, 4 x 2 each
+     - 8 x 2,048 x 51
+     - fakeram7_2048x39, 1 x 2 each
      - 16
    * - gx_nfa
      - transition buckets
-     - 2 x 8,192 x 293
-     - fakeram7_2048x39, 4 x 8 each
+     - 8 x 2,048 x 293
+     - fakeram7_2048x39, 1 x 8 each
      - 64
    * - gx_stk
      - dedup table
@@ -222,14 +222,14 @@ before the packing.
      - 5
    * - gx_nfa
      - state headers
-     - 1 x 1,024 x 42
-     - fakeram_256x64, 4 x 1
-     - 4
+     - 2 x 1,024 x 42
+     - fakeram_256x64, 4 x 1 each
+     - 8
    * - gx_nfa
      - transition buckets
-     - 1 x 1,024 x 233
-     - fakeram7_256x256, 4 x 1
-     - 4
+     - 2 x 1,024 x 233
+     - fakeram7_256x256, 4 x 1 each
+     - 8
    * - gx_stk
      - dedup table
      - 2 x 256 x 64
@@ -259,11 +259,9 @@ before the packing.
 Synthesis of the small build (``make pnr``) counted 79 macros before the dedup
 entries were packed: 2 fakeram7_2048x39, 8 fakeram7_256x256, 2
 fakeram7_256x32, 4 fakeram7_128x64, 2 fakeram_256x128, 19 fakeram_256x64 and
-42 fakeregfile_64x64. The rows above then added up to 71. The eight missing
-are in gx_nfa, where synthesis finds 8 fakeram_256x64 and 8 fakeram7_256x256
-for the headers and buckets, so the two gx_nfa rows are out of date. Packing
-takes 24 register files off the dedup row, and the small build has not been
-synthesized since.
+42 fakeregfile_64x64. That is the count of the rows above with 24 more
+register files in the dedup row, which packing takes off, and the small build
+has not been synthesized since.
 
 The one-read one-write memories dominate the large build's count, because the
 deepest register file in use holds 64 words. ``gx_stk`` therefore packs its
