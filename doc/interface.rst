@@ -439,7 +439,8 @@ writes to an unused or read-only address are ignored. Both answer OKAY.
    * - 0x040
      - ``CTRL``
      - RW
-     - Bit 0 ``ENABLE``, bit 1 ``DRAIN``. Reset value 0
+     - Bit 0 ``ENABLE``, bit 1 ``DRAIN``. Bits 31:2 read as zero and writes
+       to them are ignored. Reset value 0
    * - 0x044
      - ``STATUS``
      - RO
@@ -508,7 +509,8 @@ writes to an unused or read-only address are ignored. Both answer OKAY.
    * - 0x118
      - ``CNT_TABLE_FAULTS``
      - RW
-     - TABLE overflows
+     - Documents whose result is OVERFLOW TABLE, counted once each when the
+       fault is found, before the header word is transferred
    * - 0x11C
      - ``CNT_REJECTED``
      - RW
@@ -525,8 +527,10 @@ writes to an unused or read-only address are ignored. Both answer OKAY.
 Counters are 32 bits wide and wrap. Writing any value to a counter clears it.
 A result counts when its header word is transferred on the output, and a
 counter read includes every result whose header word was transferred before
-the read address was taken. When an event and a clearing write meet in one
-cycle, the counter ends at zero and the event is lost.
+the read address was taken. ``CNT_TABLE_FAULTS`` is the exception, so a
+clearing write can fall between its count and the ``CNT_OVF[6]`` count of the
+same document. When an event and a clearing write meet in one cycle, the
+counter ends at zero and the event is lost.
 
 ``READY`` is set once the post-reset sweep is done, and ``DRAINED`` is set in
 the same cycle. ``ACCEPTING`` is set while
@@ -537,7 +541,10 @@ fully transferred. It is set without a settle time, one cycle after the block
 has become empty with the input closed. When nothing is inside the block, no
 document is partly accepted and the source offers no beat, a read of
 ``STATUS`` issued after the write response of a ``CTRL`` write that sets
-``DRAIN`` or clears ``ENABLE`` returns ``DRAINED`` set.
+``DRAIN`` or clears ``ENABLE`` returns ``DRAINED`` set. With the input closed
+and no document partly accepted, a read of ``STATUS`` whose address is taken
+two or more cycles after the last word of the last result has been
+transferred returns ``DRAINED`` set.
 
 Drain and table updates
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -571,18 +578,21 @@ Reset
 
 Asserting ``rst_n`` aborts every document in flight without a result, drops a
 result packet part way out without its remaining words, and clears the
-sequence number, ``CTRL``, the image registers and the counters. While ``rst_n`` is low and until
-``READY`` is set, ``s_axis_tready``, ``s_axil_awready``, ``s_axil_wready`` and
-``s_axil_arready`` are low and ``m_axis_tvalid``, ``s_axil_bvalid`` and
-``s_axil_rvalid`` are low. The post-reset sweep takes at most 16,384 cycles
+sequence number, ``CTRL``, the image registers and the counters. A table
+entry being written when ``rst_n`` falls must be written again. While
+``rst_n`` is low and until ``READY`` is set, ``s_axis_tready``,
+``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low and
+``m_axis_tvalid``, ``s_axil_bvalid`` and ``s_axil_rvalid`` are low. The post-reset sweep takes at most 16,384 cycles
 in the large build and 2,048 in the small one, counted from the first clock
 edge with ``rst_n`` high. After it, AXI4-Lite works at once, and documents are
 accepted once you set ``ENABLE``.
 
-The stream partners must be reset with the block. If the block alone is
-reset, the source must restart at a document boundary and the consumer must
-discard the partial packet it was receiving, because neither stream carries a
-marker that would let the block or the consumer find its place again.
+The stream partners and the AXI4-Lite master must be reset with the block.
+If the block alone is reset, the source must restart at a document boundary
+and the consumer must discard the partial packet it was receiving, because
+neither stream carries a marker that would let the block or the consumer find
+its place again. An AXI4-Lite request in flight when ``rst_n`` falls gets no
+response, and AXI4-Lite has no time-out.
 
 Tables
 ------
@@ -679,8 +689,11 @@ NFA
 ~~~
 
 A transition target is a 16-bit (13-bit) field: bit 0 valid, bit 1 the dedup
-mark, and the state number above. The mark must be set on every reference to
-a descendant state and to the target of a copied transition, and only there.
+mark, and the state number above. The transitions and wildcard children of a
+state include copies of those of its descendant child, so that a ``//`` step
+also matches a child. The mark must be set on every reference to a descendant
+state or to a state that some copied transition targets, the original
+transition from the descendant state included, and nowhere else.
 
 The NFA tables are split into banks by the low bits of the state number.
 State ``s`` belongs to bank ``s mod B``, where ``B`` is the number of NFA banks
