@@ -245,6 +245,9 @@ class gx_compiler extends gx_active_counter;
   // Place the keys of states with wide fan-out across the banks (GX_SPREAD_KEYS=0 turns it off)
   bit spread_keys = 1;
   int bucket_entries = 4;
+
+  // States spread whatever their keys, by the query prefix that reaches them (/r, //a/b, /r//)
+  bit spread_prefixes[string];
   int spread_first;
   int spread_count;
 
@@ -469,11 +472,26 @@ class gx_compiler extends gx_active_counter;
     return widest;
   endfunction
 
-  // A state is spread when one symbol's keys pass one bucket. Accepting states never are,
-  // because they must stay below ACCEPT_COUNT while spread states are numbered last.
+  // A state is spread when one symbol's keys pass one bucket or a test names its prefix.
+  // Accepting states never are, because they must stay below ACCEPT_COUNT while spread states
+  // are numbered last.
   function bit wants_spread(gx_trie_node n);
-    if (!spread_keys || n.query_ids.size() > 0) return 0;
+    if (n.query_ids.size() > 0) return 0;
+    if (spread_prefixes.exists(prefix_of(n))) return 1;
+    if (!spread_keys) return 0;
     return widest_key_group(n) > bucket_entries;
+  endfunction
+
+  // Query prefix of a node, in the text of the queries
+  function string prefix_of(gx_trie_node n);
+    string text = "";
+    while (n != null && n.parent != null) begin
+      string step = n.test;
+      if (n.has_pred) step = {step, "[@", n.pred_attr, "='", n.pred_value, "']"};
+      text = n.is_desc ? {"/", text} : {"/", step, text};
+      n = n.parent;
+    end
+    return text;
   endfunction
 
   // Name tests of a node and of its nearest element step above, which states reached on the
