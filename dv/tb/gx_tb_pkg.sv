@@ -19,5 +19,6 @@ package gx_tb_pkg;
   `include "gx_tests_stream.svh"
   `include "gx_tests_probe_end.svh"
   `include "gx_tests_probe_loop.svh"
+  `include "gx_tests_spread.svh"
   `include "gx_tests.svh"
 endpackage
