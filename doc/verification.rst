@@ -206,6 +206,10 @@ Tests
      - ``DRAIN`` set while the source pauses inside a document and while
        results are owed, a paced source with short pauses, and the gap
        between back-to-back short documents
+   * - ``spread_header``
+     - A spread state whose header bits 0 and 1 exclude a probe, with 64
+       overflow bits or an extra entry placed in another bank for that probe
+       only, in four packings, each followed by an ordinary document
    * - ``stress_end``
      - Random end tags, document ends, end-tag errors and resets in the end
        path (below)
@@ -291,7 +295,8 @@ more than the chain limit of 64 buckets in one bank, or leaves a run of 64
 overflow bits, is refused with a placement-failure message instead of a
 partial image. A test can also ask for the states in trie order
 (``in_order``) or all in bank 0 (``one_lane``, with the numbers between them
-unused), and spread states then come last in the same order.
+unused), and spread states then come last in the same order. A test can
+also name states to spread by their query prefix.
 
 The image simulator reads the image back through the specification's
 addressing, its own bank and home-bucket arithmetic included. A probe of a
