@@ -39,6 +39,9 @@ lint-slang:
 
 # Unit and top-level tests, directed and random on fixed seeds
 test:
+	@mkdir -p $(BUILD_DIR)
+	cc -std=c99 -Wall -Wextra -Werror -O2 -o $(BUILD_DIR)/regs_check dv/unit/csr/regs_check.c
+	$(BUILD_DIR)/regs_check
 	python3 dv/regress.py --jobs $(JOBS) --only '$(TEST_ONLY)' --first '$(TEST_FIRST)'
 
 # Synthesis reads the whole design and refuses latches, loops and bad nets

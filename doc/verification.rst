@@ -7,7 +7,9 @@ specification. Expected results never come from the design. The testbench is
 class-based SystemVerilog without UVM, and every test runs on a fixed seed.
 Bound checkers in ``dv/checkers`` add assertions on the handshakes and the
 invariants of each unit, and the units have testbenches of their own under
-``dv/unit``.
+``dv/unit``. Before the simulations, ``make test`` compiles and runs
+``dv/unit/csr/regs_check.c``, which compares the register header's addresses,
+fields, entry layouts and build sizes with the specification's figures.
 
 Structure
 ---------

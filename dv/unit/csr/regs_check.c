@@ -49,6 +49,20 @@ int main(void)
     check("accept count, small", GX_XPF_AM_COUNT_LSB_SMALL + GX_XPF_AM_COUNT_W - 1, 28);
     check("no predicate, small", GX_XPF_TE_PKEY_NONE_SMALL, 256);
 
+    printf("regs_check: build sizes and hash widths\n");
+    check("NFA banks, large", GX_XPF_NFA_BANKS_LARGE, 8);
+    check("NFA banks, small", GX_XPF_NFA_BANKS_SMALL, 2);
+    check("transition buckets, large", GX_XPF_TRANS_BUCKETS_LARGE, 2048);
+    check("transition buckets, small", GX_XPF_TRANS_BUCKETS_SMALL, 1024);
+    check("home bucket bits, large", 1ul << GX_XPF_TRANS_HASH_W_LARGE, GX_XPF_TRANS_BUCKETS_LARGE);
+    check("home bucket bits, small", 1ul << GX_XPF_TRANS_HASH_W_SMALL, GX_XPF_TRANS_BUCKETS_SMALL);
+    check("name bucket bits, large", 1ul << GX_XPF_NAME_BANK_W_LARGE, GX_XPF_NAME_BUCKETS_LARGE);
+    check("name bucket bits, small", 1ul << GX_XPF_NAME_BANK_W_SMALL, GX_XPF_NAME_BUCKETS_SMALL);
+    check("predicate bucket bits, large", 1ul << GX_XPF_PRED_BANK_W_LARGE, GX_XPF_PRED_BUCKETS_LARGE);
+    check("predicate bucket bits, small", 1ul << GX_XPF_PRED_BANK_W_SMALL, GX_XPF_PRED_BUCKETS_SMALL);
+    check("states, large", GX_XPF_STATES_LARGE, 16384);
+    check("states, small", GX_XPF_STATES_SMALL, 2048);
+
     printf("%d passed, %d failed\n", passed, failed);
     return failed != 0;
 }
