@@ -8,6 +8,9 @@ interface gx_ctl_if (
 
   int unsigned resets;
 
+  // Table request of the CSR unit, from its checker
+  logic table_request;
+
   initial cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 

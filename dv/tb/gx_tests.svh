@@ -61,7 +61,7 @@ class gx_tests;
         cases();
       end
       "corner_split", "corner_deep", "limit_active", "doclimit_full", "dedup_wrap", "pred_random", "table_fault": gx_corner_tests::start(env, name);
-      "drain", "reset", "random_init", "counters", "seq_wrap", "axil_bp": gx_tests_ctl::dispatch(env, name);
+      "drain", "reset", "reset_table", "random_init", "counters", "seq_wrap", "axil_bp": gx_tests_ctl::dispatch(env, name);
       "loop_lanes", "loop_overlap", "loop_exception", "loop_end", "loop_reset", "loop_review", "ingress_drain", "ingress_rate", "ingress_gap":
       gx_loop_tests::dispatch(env, name);
       "stream_overflow", "stream_dedup", "stream_cut", "stream_reset", "stream_shapes":

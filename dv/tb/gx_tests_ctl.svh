@@ -69,6 +69,7 @@ class gx_tests_ctl;
     case (name)
       "drain": drain_test();
       "reset": reset_test();
+      "reset_table": reset_table_test();
       "random_init": random_init_test();
       "counters": counters_test();
       "seq_wrap": seq_wrap_test();
@@ -836,6 +837,309 @@ class gx_tests_ctl;
     $display("[%0d] %s: %0d of %0d entries written, command of entry %0d taken", env.ctl.cycle,
              label, half, env.compiler.entries.size(), half);
     reset_block(label);
+  endtask
+
+  // Image contents by select and address, for reading entries back after a reset
+  bit [511:0] image_entry[longint];
+  int image_addrs[int][$];
+  int image_selects[$];
+  int command_cycles[int];
+  realtime clock_period;
+
+  // Figures of the resets during table writes
+  int resets_in_request;
+  int resets_answered;
+  int resets_at_offset[int];
+  int entries_old;
+  int entries_new;
+  int entries_compared;
+
+  function longint entry_key(int sel, int addr);
+    return (longint'(sel) << 32) | longint'(addr);
+  endfunction
+
+  function void index_image();
+    image_entry.delete();
+    image_addrs.delete();
+    image_selects.delete();
+    foreach (env.compiler.entries[i]) begin
+      gx_tbl_entry_t e = env.compiler.entries[i];
+      longint key = entry_key(e.sel, e.addr);
+      if (e.sel == GX_SEL_REGISTER) continue;
+      if (!image_addrs.exists(e.sel)) image_selects.push_back(e.sel);
+      if (!image_entry.exists(key)) image_addrs[e.sel].push_back(e.addr);
+      image_entry[key] = e.data;
+    end
+    image_selects.sort();
+  endfunction
+
+  // A value of the same table that differs from want: another entry's, or want with its valid
+  // bit flipped
+  function bit [511:0] other_value(int sel, bit [511:0] want);
+    repeat (20) begin
+      int addr = image_addrs[sel][$urandom_range(image_addrs[sel].size() - 1)];
+      if (image_entry[entry_key(sel, addr)] != want) return image_entry[entry_key(sel, addr)];
+    end
+    return want ^ 512'd1;
+  endfunction
+
+  // Cycles from the TBL_CMD handshake to the write response, rewriting an entry unchanged
+  task time_command(int sel, int addr, output int cycles);
+    gx_tbl_entry_t e;
+    longint unsigned taken = 0;
+    int resp;
+    e.sel  = sel;
+    e.addr = addr;
+    e.data = image_entry[entry_key(sel, addr)];
+    for (int w = 0; w < 16; w++)
+      env.write_reg(GX_REG_TBL_DATA + 4 * w, e.data[32*w+:32], GX_RESP_OKAY, "TBL_DATA");
+    env.write_reg(GX_REG_TBL_ADDR, addr, GX_RESP_OKAY, "TBL_ADDR");
+    env.write_reg(GX_REG_TBL_SEL, sel, GX_RESP_OKAY, "TBL_SEL");
+    env.axil.forget_stage();
+    fork
+      env.axil.write(GX_REG_TBL_CMD, 1, resp);
+      begin
+        do @(posedge env.ctl.clk);
+        while (!(env.axil_vif.awvalid === 1'b1 && env.axil_vif.awready === 1'b1));
+        taken = env.ctl.cycle;
+      end
+    join
+    cycles = int'(env.ctl.cycle - taken);
+    if (resp != GX_RESP_OKAY)
+      fail($sformatf("write of table %0d entry %0d got response %0d", sel, addr, resp));
+  endtask
+
+  // Entries to read back after a reset that cut a write of (sel, addr): the same address in every
+  // table, the address with some of its bits cleared, the neighbours and a few others
+  function void pick_neighbours(int sel, int addr, output longint keys[$]);
+    bit taken[longint];
+    keys.delete();
+    foreach (image_selects[i]) begin
+      int s = image_selects[i];
+      int candidates[$];
+      candidates.push_back(addr);
+      candidates.push_back(0);
+      candidates.push_back(image_addrs[s][0]);
+      repeat (2) candidates.push_back(addr & $urandom_range(16'hFFFF));
+      repeat (2) candidates.push_back(image_addrs[s][$urandom_range(image_addrs[s].size() - 1)]);
+      if (s == sel) begin
+        candidates.push_back(addr - 1);
+        candidates.push_back(addr + 1);
+      end
+      foreach (candidates[c]) begin
+        longint key = entry_key(s, candidates[c]);
+        if (candidates[c] < 0 || !image_entry.exists(key) || taken.exists(key)) continue;
+        if (s == sel && candidates[c] == addr) continue;
+        taken[key] = 1;
+        keys.push_back(key);
+      end
+    end
+  endfunction
+
+  // Read an entry back and compare it with the image
+  task compare_entry(longint key, string label);
+    bit [511:0] data;
+    int resp;
+    int sel = int'(key >> 32);
+    int addr = int'(key & 32'hFFFF_FFFF);
+    env.axil.read_entry(sel, addr, data, resp);
+    entries_compared++;
+    if (resp != GX_RESP_OKAY || data !== image_entry[key])
+      fail($sformatf("%s: table %0d entry %0d changed by the reset (response %0d)", label, sel, addr,
+                     resp));
+  endtask
+
+  // A fraction of the clock period, in hundredths, that is on neither clock edge
+  function real between_edges();
+    int hundredths = $urandom_range(95, 5);
+    if (hundredths == 50) hundredths = 49;
+    return real'(hundredths) / 100.0;
+  endfunction
+
+  // Start a table write on a random select and drop rst_n asynchronously from its TBL_CMD
+  // handshake to a few cycles after it, then recover, check the tables and send documents
+  task reset_in_table_write(int round);
+    string label = $sformatf("table write reset %0d", round);
+    int sel = image_selects[$urandom_range(image_selects.size() - 1)];
+    int addr = image_addrs[sel][$urandom_range(image_addrs[sel].size() - 1)];
+    bit [511:0] want = image_entry[entry_key(sel, addr)];
+    bit [511:0] previous = other_value(sel, want);
+    int offset = $urandom_range(command_cycles[sel] + 2);
+    int hold = $urandom_range(6, 1);
+    real fall_fraction = between_edges();
+    real rise_fraction = between_edges();
+    longint unsigned taken = 0;
+    bit answered = 0;
+    bit requested = 0;
+    int answer = -1;
+    int resp;
+    int write_resp;
+    int read_resp;
+    bit [31:0] status;
+    bit [511:0] data;
+    longint keys[$];
+    gx_tbl_entry_t e;
+    string held;
+
+    // Write another value first, so that the old and the new value differ
+    e.sel  = sel;
+    e.addr = addr;
+    e.data = previous;
+    env.axil.write_entry(e, resp);
+    if (resp != GX_RESP_OKAY) fail($sformatf("%s: write of the old value got response %0d", label,
+                                             resp));
+
+    // Stage the image value
+    for (int w = 0; w < 16; w++)
+      env.write_reg(GX_REG_TBL_DATA + 4 * w, want[32*w+:32], GX_RESP_OKAY, "TBL_DATA");
+    env.write_reg(GX_REG_TBL_ADDR, addr, GX_RESP_OKAY, "TBL_ADDR");
+    env.write_reg(GX_REG_TBL_SEL, sel, GX_RESP_OKAY, "TBL_SEL");
+    env.axil.forget_stage();
+
+    // Offer the command, and drop rst_n a fraction of a period before an edge
+    fork
+      begin
+        bit address_done = 0;
+        bit data_done = 0;
+        env.axil_vif.awaddr  <= GX_REG_TBL_CMD;
+        env.axil_vif.awvalid <= 1'b1;
+        env.axil_vif.wdata   <= 32'd1;
+        env.axil_vif.wstrb   <= 4'hF;
+        env.axil_vif.wvalid  <= 1'b1;
+        env.axil_vif.bready  <= 1'b1;
+        while (!(address_done && data_done)) begin
+          @(posedge env.ctl.clk);
+          if (env.axil_vif.awvalid === 1'b1 && env.axil_vif.awready === 1'b1) begin
+            address_done = 1;
+            env.axil_vif.awvalid <= 1'b0;
+          end
+          if (env.axil_vif.wvalid === 1'b1 && env.axil_vif.wready === 1'b1) begin
+            data_done = 1;
+            env.axil_vif.wvalid <= 1'b0;
+          end
+        end
+        taken = env.ctl.cycle;
+        while (!answered && env.ctl.rst_n === 1'b1) begin
+          @(posedge env.ctl.clk);
+          if (env.ctl.rst_n === 1'b1 && env.axil_vif.bvalid === 1'b1) begin
+            answered = 1;
+            answer = env.axil_vif.bresp;
+            env.axil_vif.bready <= 1'b0;
+          end
+        end
+      end
+      begin
+        wait (taken != 0);
+        repeat (offset) @(posedge env.ctl.clk);
+        #(clock_period * (1.0 - fall_fraction));
+        requested = env.ctl.table_request === 1'b1;
+        env.ctl.rst_n = 1'b0;
+        env.axil.idle_bus();
+        env.driver.idle_bus();
+      end
+    join
+
+    // Hold the reset, release it between edges and offer a write and a read in the first cycle
+    if (requested) resets_in_request++;
+    if (answered) resets_answered++;
+    if (!resets_at_offset.exists(offset)) resets_at_offset[offset] = 0;
+    resets_at_offset[offset]++;
+    repeat (hold) @(posedge env.ctl.clk);
+    #(clock_period * (1.0 - rise_fraction));
+    env.ctl.rst_n = 1'b1;
+    @(posedge env.ctl.clk);
+    env.scoreboard.restart();
+    env.axil.forget_stage();
+    env.doc_limit = 16777216;
+    env.model.doc_limit = 16777216;
+    fork
+      env.axil.write(GX_REG_TBL_ADDR, addr, write_resp);
+      env.axil.read(GX_REG_STATUS, status, read_resp);
+    join
+    check_sweep(label);
+    if (write_resp != GX_RESP_OKAY || read_resp != GX_RESP_OKAY)
+      fail($sformatf("%s: TBL_ADDR write response %0d, STATUS read response %0d", label, write_resp,
+                     read_resp));
+    if (status[2:0] != 3'b011)
+      fail($sformatf("%s: STATUS 0x%0h at the first access, expected READY and DRAINED", label,
+                     status));
+
+    // Read the interrupted entry, which holds the old or the new value, and the others
+    env.axil.read_entry(sel, addr, data, resp);
+    if (resp != GX_RESP_OKAY) fail($sformatf("%s: read of the cut entry got response %0d", label,
+                                             resp));
+    if (data === want) begin
+      entries_new++;
+      held = "the new value";
+    end else if (data === previous) begin
+      entries_old++;
+      held = "the old value";
+      if (answered && answer == GX_RESP_OKAY)
+        fail($sformatf("%s: table %0d entry %0d lost a write answered before the reset", label,
+                       sel, addr));
+    end else begin
+      held = "neither value";
+      fail($sformatf("%s: table %0d entry %0d holds neither the old nor the new value", label, sel,
+                     addr));
+    end
+    pick_neighbours(sel, addr, keys);
+    foreach (keys[i]) compare_entry(keys[i], label);
+
+    // Write the cut entry again, and the image registers
+    e.data = want;
+    env.axil.write_entry(e, resp);
+    if (resp != GX_RESP_OKAY) fail($sformatf("%s: rewrite got response %0d", label, resp));
+    env.write_reg(GX_REG_START_STATE, env.compiler.start_state, GX_RESP_OKAY, "START_STATE");
+    write_image_registers(GX_RESP_OKAY, label);
+    $display(
+        "[%0d] %s: table %0d entry %0d, rst_n fell %0d cycles after the TBL_CMD handshake %.2f of a period before an edge, table request %s, write %s, rst_n low for %0d cycles; entry held %s, %0d other entries read",
+        env.ctl.cycle, label, sel, addr, offset, fall_fraction, requested ? "high" : "low",
+        answered ? $sformatf("answered %0d", answer) : "not answered", hold, held, keys.size());
+
+    env.enable();
+    check_random(3, $sformatf("after %s", label));
+    env.drain();
+  endtask
+
+  task reset_table_test();
+    gx_bytes_t docs[$];
+    gx_query queries[$];
+    int rounds = arg("GX_ROUNDS", 60);
+    realtime began;
+    string offsets = "";
+    draw_set(env.small_build ? 96 : 256, 16, docs, queries);
+    env.load_queries(queries);
+    env.driver.set_stimulus(20, 10, 5, 10);
+    env.monitor.backpressure_percent = 20;
+    check_random(10, "before the resets");
+    index_image();
+
+    // Measure the clock period and each table's write response time
+    @(posedge env.ctl.clk);
+    began = $realtime;
+    @(posedge env.ctl.clk);
+    clock_period = $realtime - began;
+    env.drain();
+    foreach (image_selects[i]) begin
+      int sel = image_selects[i];
+      time_command(sel, image_addrs[sel][0], command_cycles[sel]);
+      $display("[%0d] table %0d: %0d entries in the image, write answered %0d cycles after the TBL_CMD handshake",
+               env.ctl.cycle, sel, image_addrs[sel].size(), command_cycles[sel]);
+    end
+
+    for (int round = 0; round < rounds; round++) reset_in_table_write(round);
+
+    // Check a sample of the whole image and documents once more
+    env.verify_tables(64);
+    env.enable();
+    check_random(20, "after the table write resets");
+    foreach (resets_at_offset[k]) offsets = {offsets, $sformatf(" %0d:%0d", k, resets_at_offset[k])};
+    $display("reset in table writes: %0d resets, %0d with the table request high, %0d after the write response; the cut entry held the old value %0d times and the new one %0d times; %0d other entries read back unchanged",
+             rounds, resets_in_request, resets_answered, entries_old, entries_new, entries_compared);
+    $display("reset in table writes: resets by cycles after the TBL_CMD handshake (cycles:resets)%s",
+             offsets);
+    if (resets_in_request == 0)
+      fail("reset in table writes: no reset fell while the table request was high");
   endtask
 
   task random_init_test();

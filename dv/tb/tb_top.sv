@@ -12,12 +12,13 @@ module tb;
 `endif
 
   // Start the clock after the reset edge, so that a random start state is
-  // cleared by that edge before any flop or checker samples it
+  // cleared by that edge before any flop or checker samples it. The period is
+  // 100 time units, so that a test can move rst_n between edges.
   logic clk;
   initial begin
     clk = 1'b0;
-    #2;
-    forever #1 clk = ~clk;
+    #100;
+    forever #50 clk = ~clk;
   end
 
   gx_ctl_if ctl (.clk(clk));
@@ -28,7 +29,7 @@ module tb;
 
   initial begin
     ctl.rst_n = 1'b1;
-    #1 ctl.rst_n = 1'b0;
+    #50 ctl.rst_n = 1'b0;
   end
 
   gx_xpf dut (
@@ -67,6 +68,9 @@ module tb;
   assign progress.step_done   = dut.u_gx_nfa.u_gx_nfa_chk.step_done_q;
   assign progress.step_cycles = 32'(dut.u_gx_nfa.u_gx_nfa_chk.step_cycles_q);
   assign progress.step_states = 32'(dut.u_gx_nfa.u_gx_nfa_chk.step_states_q);
+
+  // Connect the table request of the register unit's checker, for the table write reset test
+  assign ctl.table_request = dut.u_gx_csr.u_gx_csr_chk.gx_csr_tbl_req;
 
   gx_env env;
   gx_tests tests;
