@@ -10,8 +10,10 @@ class gx_doc_item;
   longint unsigned last_cycle;
   bit sent;
 
-  // Most cycles from the last beat to the result header, checked when not negative
+  // Most cycles from the last beat to the result header, checked when not negative, and the
+  // cycles measured
   int latency_limit = -1;
+  int latency = -1;
 
   // Hold tvalid low for pause_cycles after the beat that carries byte pause_at
   int pause_at = -1;

@@ -149,6 +149,7 @@ class gx_scoreboard;
 
     if (item.sent) begin
       latency = header_cycle - item.last_cycle;
+      item.latency = latency;
       if (item.latency_limit >= 0) begin
         latency_checked++;
         if (latency > item.latency_limit)

@@ -8,6 +8,11 @@ class gx_tests;
   string latency_cases = "skip";
   int latency_skipped;
 
+  // Worst header of the latency cases by limit
+  int limit_cases[int];
+  int limit_worst[int];
+  string limit_worst_case[int];
+
   function new(gx_env env, int unsigned seed);
     this.env  = env;
     this.seed = seed;
@@ -546,6 +551,9 @@ class gx_tests;
              files.size() - skipped, skipped, skipped - latency_skipped, latency_skipped,
              latency_cases == "skip" ? "with a latency limit, which the latency_cases test runs" :
                                        "without a latency limit");
+    foreach (limit_cases[limit])
+    $display("latency limit %0d: %0d cases, worst header %0d cycles after the last input beat, %s",
+             limit, limit_cases[limit], limit_worst[limit], limit_worst_case[limit]);
   endtask
 
   function string chomp(string s);
@@ -629,7 +637,18 @@ class gx_tests;
     end
     item = env.send(doc, file);
     item.latency_limit = latency;
-    if (latency >= 0) env.wait_results();
+    if (latency >= 0) begin
+      env.wait_results();
+      if (!limit_cases.exists(latency)) begin
+        limit_cases[latency] = 0;
+        limit_worst[latency] = -1;
+      end
+      limit_cases[latency]++;
+      if (item.latency > limit_worst[latency]) begin
+        limit_worst[latency] = item.latency;
+        limit_worst_case[latency] = file;
+      end
+    end
     if (!item.expected.same_as(want))
       env.scoreboard.note_failure(
           $sformatf(
