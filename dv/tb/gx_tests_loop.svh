@@ -1009,30 +1009,73 @@ class gx_loop_tests;
   task ingress_gap();
     gx_query queries[$];
     gx_doc_item items[$];
-    int worst = 0;
-    int best = 1 << 30;
-    longint total = 0;
+    int worst;
     int allowed = env.small_build ? 4 : 1;
     parse_set('{"/a", "/a/b", "//b"}, queries);
     load(queries, "spread");
     env.driver.set_stimulus(0, 0, 0, 0);
     env.monitor.backpressure_percent = 0;
 
-    // Every document ends on a full beat, which the unit takes in four cycles (small) or one
+    // Send documents that each end on a full beat, which the unit takes in four cycles (small)
+    // or one
     for (int i = 0; i < 64; i++)
       items.push_back(env.send(gx_string_bytes(i % 2 ? "<a><b/></a> " : "<a/>"), $sformatf(
                                "short %0d", i)));
     env.wait_results();
-    for (int i = 1; i < items.size(); i++) begin
-      int gap = int'(items[i].first_cycle - items[i-1].last_cycle);
-      if (gap > worst) worst = gap;
-      if (gap < best) best = gap;
-      total += gap;
-    end
-    $display("ingress: gap from tlast to the next first beat %0d to %0d cycles, %.2f on average over %0d documents, %0d allowed",
-             best, worst, real'(total) / real'(items.size() - 1), items.size(), allowed);
+    worst = report_gaps(items, "full beats", 0);
+
+    // Send a long stream of <a/> with <a><b/></a> every fourth document
+    items.delete();
+    for (int i = 0; i < 200; i++)
+      items.push_back(env.send(gx_string_bytes(i % 4 == 3 ? "<a><b/></a>" : "<a/>"), $sformatf(
+                               "stream %0d", i)));
+    env.wait_results();
+    worst = max_of(worst, report_gaps(items, "stream of 200", 50));
     if (worst > allowed)
       env.scoreboard.note_miss("gap", $sformatf(
                                "gap of %0d cycles between documents, %0d allowed", worst, allowed));
   endtask
+
+  function int max_of(int a, int b);
+    return a > b ? a : b;
+  endfunction
+
+  // Print the gaps of a run of documents, and their range after the first settle documents;
+  // returns the worst
+  function int report_gaps(gx_doc_item items[$], string label, int settle);
+    int worst = 0;
+    int worst_at = 0;
+    int best = 1 << 30;
+    int steady_worst = 0;
+    int steady_best = 1 << 30;
+    longint total = 0;
+    longint steady_total = 0;
+    int count[int];
+    string histogram = "";
+    for (int i = 1; i < items.size(); i++) begin
+      int gap = int'(items[i].first_cycle - items[i-1].last_cycle);
+      if (gap > worst) begin
+        worst = gap;
+        worst_at = i;
+      end
+      if (gap < best) best = gap;
+      total += gap;
+      if (!count.exists(gap)) count[gap] = 0;
+      count[gap]++;
+      if (i > settle) begin
+        if (gap > steady_worst) steady_worst = gap;
+        if (gap < steady_best) steady_best = gap;
+        steady_total += gap;
+      end
+    end
+    foreach (count[gap]) histogram = {histogram, $sformatf(" %0d:%0d", gap, count[gap])};
+    $display("ingress, %s: gap from tlast to the next first beat %0d to %0d cycles, %.2f on average over %0d documents, worst before document %0d",
+             label, best, worst, real'(total) / real'(items.size() - 1), items.size(), worst_at);
+    if (settle > 0)
+      $display("ingress, %s: steady state after document %0d: %0d to %0d cycles, %.2f on average",
+               label, settle, steady_best, steady_worst,
+               real'(steady_total) / real'(items.size() - 1 - settle));
+    $display("ingress, %s: gaps (cycles:count)%s", label, histogram);
+    return worst;
+  endfunction
 endclass
