@@ -166,6 +166,9 @@ Tests
    * - ``drain``, ``reset``, ``random_init``
      - Drain and table updates at document boundaries, reset in mid-stream,
        and a random start state
+   * - ``reset_table``
+     - Reset between clock edges during table writes (see Reset during table
+       writes below)
    * - ``counters``, ``seq_wrap``, ``axil_bp``
      - Event counters, the wrap of ``SEQ`` and AXI4-Lite timing
    * - ``loop_lanes``
@@ -359,7 +362,12 @@ The review cases are covered as follows:
   ``r20_typed_reference_ending`` (six nested levels down to ``Cd`` and then
   ``Ref``) with the 48-cycle limit, in the large build.
 * R21: ``r21_end_path_large`` and ``r21_end_path_small``, whose last start
-  tag is followed by about 150 bytes of text and two end tags.
+  tag is followed by about 150 bytes of text and two end tags, and in each
+  build the empty document (``r21_end_path_empty_*``), ``<a>`` and 300 bytes
+  of text closed by ``</b>`` (``r21_end_path_mismatch_*``, MISMATCH at the
+  last byte) and the same text cut by ``tlast`` after ``</a``
+  (``r21_end_path_cut_tag_*``). The test prints the worst header of each
+  latency limit.
 * R22: in ``loop_review``, the root ``<r>`` with 32 attributes that satisfy
   32 predicates under ``/r[@aj='1']//c`` and ``/*[@aj='1']/c``, one parent
   state and 65 targets, with the step checked against its bound of 17.
@@ -430,10 +438,39 @@ offers one beat every four cycles on average, and the input bytes per cycle
 over the whole run must be at least 0.9. A lower figure is a throughput miss.
 The large build's figure is reported only.
 
-``ingress_gap`` sends 64 short documents that each end on a full beat, with a
-continuous source, and reports the cycles from each ``tlast`` handshake to the
-next document's first beat. More than one cycle (large) or four (small, one
-byte a cycle) is a gap miss.
+``ingress_gap`` sends 64 short documents that each end on a full beat, and
+then a stream of 200 documents, ``<a/>`` with ``<a><b/></a>`` every fourth,
+each time with a continuous source and no output backpressure. It reports
+the cycles from each ``tlast`` handshake to the next document's first beat,
+with the worst gap and the document before which it came, the range after
+the stream's first 50 documents as its steady state, and a histogram. More
+than one cycle (large) or four (small, one byte a cycle) is a gap miss.
+
+Reset during table writes
+-------------------------
+
+``reset_table`` loads an image and then, 60 times (``GX_ROUNDS``), writes an
+entry of a random table with a value that differs from the image, stages the
+image value and issues ``TBL_CMD``. It lowers ``rst_n`` from the cycle of the
+command's handshake to two cycles past the write response that it measured
+for that table, at a random point between 5% and 95% of a clock period
+before an edge, holds it 1 to 6 cycles and releases it between edges too.
+In the first cycle after the release it offers a write of ``TBL_ADDR`` and a
+read of ``STATUS``, which must return ``READY`` and ``DRAINED`` once the
+sweep is done. While drained it reads back the cut entry, which may hold the
+old or the new value but must hold the new one when its write was answered
+before the reset, and 30 to 60 other entries from every table: the same
+address, the address with some bits cleared, address 0, the neighbours and
+random ones, which must all be unchanged. It then writes the cut entry and
+the image registers again and checks three documents. The test prints each
+reset with the table request of the register unit as its checker sees it,
+and fails when no reset fell while that request was high. Because the
+simulation has no delays, the read-back passes whether or not the reset
+reaches the table address and data, and that hazard shows only to a check
+that compares a memory's address and data between edges while a write is
+requested. In ``make test TEST_ONLY=top_reset_table`` 22 of the 60 resets in
+the large build and 27 in the small one fell while the table request was
+high, and every entry read back and every document agreed.
 
 Measuring the targets
 ---------------------
