@@ -218,6 +218,9 @@ class gx_docgen;
   protected string     open_names     [$];
   protected int        level_limit;
 
+  // Payment documents without whitespace between tags
+  bit                  compact;
+
   function new(int unsigned seed);
     rng = new(seed);
     element_names = '{
@@ -547,8 +550,9 @@ class gx_docgen;
     return out;
   endfunction
 
-  // Payment documents, one indented line per element
+  // Payment documents, one indented line per element unless compact
   protected function void newline();
+    if (compact) return;
     if (rng.chance(5)) put("\015\n");
     else put("\n");
     for (int k = 0; k < open_names.size(); k++) put(rng.chance(2) ? "\t" : "  ");
@@ -587,8 +591,8 @@ class gx_docgen;
 
   // Bytes that close_all writes for the elements still open
   protected function int tail_bytes();
-    int n = 1;
-    foreach (open_names[k]) n += 1 + 2 * k + 3 + open_names[k].len();
+    int n = compact ? 0 : 1;
+    foreach (open_names[k]) n += (compact ? 0 : 1 + 2 * k) + 3 + open_names[k].len();
     return n;
   endfunction
 
@@ -596,11 +600,13 @@ class gx_docgen;
   protected function void close_all();
     while (open_names.size() > 0) begin
       string name = open_names.pop_back();
-      put("\n");
-      repeat (open_names.size()) put("  ");
+      if (!compact) begin
+        put("\n");
+        repeat (open_names.size()) put("  ");
+      end
       put({"</", name, ">"});
     end
-    put("\n");
+    if (!compact) put("\n");
   endfunction
 
   protected function string digits(int count);
@@ -1026,7 +1032,8 @@ class gx_docgen;
     goal = rng.between(min_bytes, max_bytes);
 
     put("<?xml version=\"1.0\" encoding=\"UTF-8\"?>");
-    if (rng.chance(30)) put("\n<!-- generated payment message -->");
+    if (rng.chance(30)) put(compact ? "<!-- generated payment message -->" :
+                                      "\n<!-- generated payment message -->");
     if (kind == 5) begin
       void'(open(
           kinds[kind],
@@ -1108,6 +1115,9 @@ class gx_docgen;
     // Pad up to the floor with a comment
     if (out.size() + tail_bytes() < min_bytes) begin
       int gap = min_bytes - out.size() - tail_bytes();
+
+      // Pad a compact document with a comment alone, a few bytes past the floor if need be
+      if (compact && gap < 8) gap = 8;
       if (gap >= 8) begin
         put("<!--");
         repeat (gap - 7) put(" ");
