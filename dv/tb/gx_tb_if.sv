@@ -67,4 +67,10 @@ interface gx_progress_if (
   logic step_done;
   logic [31:0] step_cycles;
   logic [31:0] step_states;
+
+  // Work credits: the lexer's free count out of its total, and the start tags the step engine
+  // holds from its tag queue until their credits return
+  logic [31:0] credits_total;
+  logic [31:0] credits_free;
+  logic [31:0] engine_tags;
 endinterface

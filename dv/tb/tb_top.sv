@@ -68,6 +68,11 @@ module tb;
   assign progress.step_cycles = 32'(dut.u_gx_nfa.u_gx_nfa_chk.step_cycles_q);
   assign progress.step_states = 32'(dut.u_gx_nfa.u_gx_nfa_chk.step_states_q);
 
+  // Connect the credit figures of the lexer's and the step engine's checkers
+  assign progress.credits_total = 32'(dut.u_gx_lex.u_gx_lex_chk.CREDITS);
+  assign progress.credits_free = 32'(dut.u_gx_lex.u_gx_lex_chk.gx_lex_credits_q);
+  assign progress.engine_tags = 32'(dut.u_gx_nfa.u_gx_nfa_chk.credit_owed);
+
   gx_env env;
   gx_tests tests;
 
