@@ -217,60 +217,148 @@ class gx_tests;
     end
   endtask
 
+  // Stream figures of one payment form, gathered every cycle while the source is valid
+  bit sampling;
+  longint unsigned valid_cycles;
+  longint unsigned stall_cycles;
+  longint unsigned stall_full_cycles;
+  longint unsigned held_cycles[int];
+  longint unsigned engine_cycles[int];
+  int step_took[$];
+  int step_parents[$];
+
+  task sample_stream();
+    virtual gx_axis_in_if in_vif = env.driver.vif;
+    valid_cycles = 0;
+    stall_cycles = 0;
+    stall_full_cycles = 0;
+    held_cycles.delete();
+    engine_cycles.delete();
+    step_took.delete();
+    step_parents.delete();
+    while (sampling) begin
+      @(posedge env.ctl.clk);
+      if (env.progress.connected === 1'b1 && env.progress.step_done === 1'b1) begin
+        step_took.push_back(int'(env.progress.step_cycles));
+        step_parents.push_back(int'(env.progress.step_states));
+      end
+      if (in_vif.tvalid === 1'b1) begin
+        int held = 0;
+        int engine = 0;
+        if (env.progress.connected === 1'b1) begin
+          held = int'(env.progress.credits_total) - int'(env.progress.credits_free);
+          engine = int'(env.progress.engine_tags);
+        end
+        valid_cycles++;
+        if (!held_cycles.exists(held)) held_cycles[held] = 0;
+        held_cycles[held]++;
+        if (!engine_cycles.exists(engine)) engine_cycles[engine] = 0;
+        engine_cycles[engine]++;
+        if (in_vif.tready !== 1'b1) begin
+          stall_cycles++;
+          if (env.progress.connected === 1'b1 && env.progress.credits_free == 0)
+            stall_full_cycles++;
+        end
+      end
+    end
+  endtask
+
+  // Share of a count in a total, in percent
+  function real percent(longint unsigned part, longint unsigned whole);
+    return whole > 0 ? 100.0 * real'(part) / real'(whole) : 0.0;
+  endfunction
+
+  // Measure both forms of the payment corpus, indented first
   task payment();
+    payment_form("indented", 0);
+    payment_form("compact", 1);
+  endtask
+
+  task payment_form(string form, bit compact);
     int doc_count = arg("GX_DOCS", 96);
     int query_count = arg("GX_QUERIES", env.sizes.queries);
     int bytes_per_cycle = env.small_build ? 1 : 4;
     real target_rate = env.small_build ? 0.9 : 2.5;
     real rate;
+    real tag_bytes;
+    int start_tags = 0;
+    longint total = 0;
+    longint unsigned cycles;
+    int tag_gaps[$];
     gx_bytes_t docs[$];
     gx_doc_item items[$];
     gx_query queries[$];
 
     // Generate and describe the corpus
+    $display("[%0d] %s corpus", env.ctl.cycle, form);
     begin
       int smallest = 1 << 30;
       int largest = 0;
       int deepest = 0;
-      int elements = 0;
       int attributes = 0;
       int with_attribute = 0;
       int comments = 0;
       int cdata = 0;
       int references = 0;
-      longint total = 0;
+      int blank_runs = 0;
+      int blank_bytes = 0;
+      longint last_tag = 0;
+      env.docgen.compact = compact;
       for (int i = 0; i < doc_count; i++) begin
         gx_bytes_t  doc = env.docgen.payment_doc(2048, 8192, 12);
         gx_doc_scan scan = new();
         scan.scan(doc);
         docs.push_back(doc);
-        total += longint'(doc.size());
         if (doc.size() < smallest) smallest = doc.size();
         if (doc.size() > largest) largest = doc.size();
         if (scan.max_level() > deepest) deepest = scan.max_level();
-        elements += scan.elems.size();
+        start_tags += scan.elems.size();
         foreach (scan.elems[k]) begin
           attributes += scan.elems[k].attr_names.size();
           if (scan.elems[k].attr_names.size() > 0) with_attribute++;
+          tag_gaps.push_back(int'(total + scan.elems[k].lt - last_tag));
+          last_tag = total + scan.elems[k].lt;
         end
+        total += longint'(doc.size());
         for (int k = 0; k + 3 < doc.size(); k++) begin
           if (doc[k] == "<" && doc[k+1] == "!" && doc[k+2] == "-") comments++;
           if (doc[k] == "<" && doc[k+1] == "!" && doc[k+2] == "[") cdata++;
           if (doc[k] == "&" && doc[k+1] != " ") references++;
         end
+
+        // Count whitespace that stands alone between two tags
+        for (int k = 0; k < doc.size(); k++) begin
+          if (doc[k] == ">") begin
+            int next = k + 1;
+            while (next < doc.size() && gx_doc_scan::is_space(doc[next])) next++;
+            if (next > k + 1 && next < doc.size() && doc[next] == "<") begin
+              blank_runs++;
+              blank_bytes += next - k - 1;
+            end
+          end
+        end
       end
-      $display("corpus: %0d documents, %0d bytes, %0d to %0d bytes each, depth up to %0d",
-               docs.size(), total, smallest, largest, deepest);
+      env.docgen.compact = 0;
+      tag_bytes = real'(total) / real'(start_tags);
+      $display("corpus: %0d %s documents, %0d bytes, %0d to %0d bytes each, depth up to %0d",
+               docs.size(), form, total, smallest, largest, deepest);
       $display(
           "corpus: %0d elements, %0d with attributes, %0d attributes, %0d comments, %0d CDATA sections, %0d references",
-          elements, with_attribute, attributes, comments, cdata, references);
+          start_tags, with_attribute, attributes, comments, cdata, references);
+      $display("corpus: %.1f bytes per start tag, %0d whitespace runs between tags of %0d bytes",
+               tag_bytes, blank_runs, blank_bytes);
       if (smallest < 2048 || largest > 8192 || deepest > 12)
         env.scoreboard.note_failure($sformatf(
-                                    "corpus outside 2 to 8 KB or deeper than 12: %0d to %0d bytes, depth %0d",
+                                    "%s corpus outside 2 to 8 KB or deeper than 12: %0d to %0d bytes, depth %0d",
+                                    form,
                                     smallest,
                                     largest,
                                     deepest
                                     ));
+      if (compact && blank_runs > 0)
+        env.scoreboard.note_failure($sformatf(
+                                    "compact corpus holds %0d whitespace runs between tags",
+                                    blank_runs));
     end
 
     // Draw the set and check its shares of // and predicates
@@ -300,7 +388,8 @@ class gx_tests;
       $display("query set: %0d queries carry a name that no document holds", absent);
       if (with_desc != want_desc || with_pred != want_pred)
         env.scoreboard.note_failure($sformatf(
-                                    "query shares %0d with // and %0d with a predicate, %0d and %0d asked",
+                                    "%s query shares %0d with // and %0d with a predicate, %0d and %0d asked",
+                                    form,
                                     with_desc,
                                     with_pred,
                                     want_desc,
@@ -384,18 +473,28 @@ class gx_tests;
           states > 0 ? real'(env.image.probe_buckets) / real'(states) : 0.0);
     end
 
-    // Stream the corpus with no backpressure
+    // Stream the corpus with no backpressure, sampling the stream and the credits
     env.driver.set_stimulus(0, 0, 0, 0);
     env.monitor.backpressure_percent = 0;
     env.driver.clear_figures();
     env.scoreboard.clear_figures();
-    foreach (docs[i]) items.push_back(env.send(docs[i], $sformatf("payment %0d", i)));
+    env.steps_seen = 0;
+    env.steps_late = 0;
+    env.worst_step_slack = 1 << 30;
+    sampling = 1;
+    fork
+      sample_stream();
+    join_none
+    foreach (docs[i]) items.push_back(env.send(docs[i], $sformatf("%s %0d", form, i)));
     env.wait_results();
+    sampling = 0;
+    @(posedge env.ctl.clk);
 
-    rate = real'(env.driver.bytes_sent) / real'(env.driver.last_cycle - env.driver.first_cycle + 1);
-    $display("throughput: %0d bytes in %0d cycles, %.3f bytes per cycle (target %.1f)",
-             env.driver.bytes_sent, env.driver.last_cycle - env.driver.first_cycle + 1, rate,
-             target_rate);
+    cycles = env.driver.last_cycle - env.driver.first_cycle + 1;
+    rate = real'(env.driver.bytes_sent) / real'(cycles);
+    $display(
+        "throughput: %s corpus, %0d bytes in %0d cycles, %.3f bytes per cycle (target %.1f), %.1f bytes per start tag",
+        form, env.driver.bytes_sent, cycles, rate, target_rate, tag_bytes);
     begin
       int dense = 0;
       foreach (items[i])
@@ -410,22 +509,77 @@ class gx_tests;
     env.scoreboard.print_latency(48);
     if (rate < target_rate)
       env.scoreboard.note_miss("throughput", $sformatf(
-                               "%.3f bytes per cycle below %.1f", rate, target_rate));
+                               "%s corpus at %.3f bytes per cycle, below %.1f (%.1f bytes per start tag)",
+                               form, rate, target_rate, tag_bytes));
     if (env.scoreboard.worst_latency > 48)
       env.scoreboard.note_miss("latency", $sformatf(
-                               "worst header %0d cycles after its last input beat, over 48",
-                               env.scoreboard.worst_latency));
+                               "%s corpus, worst header %0d cycles after its last input beat, over 48",
+                               form, env.scoreboard.worst_latency));
     if (env.progress.connected !== 1'b1) begin
       $display("progress: the design's step monitor is not connected, step figures not measured");
     end else begin
-      $display("progress: %0d steps, %0d over their active-state count plus 16, worst slack %0d",
-               env.steps_seen, env.steps_late, env.worst_step_slack);
+      $display("progress: %s corpus, %0d steps, %0d over their active-state count plus 16, worst slack %0d",
+               form, env.steps_seen, env.steps_late, env.worst_step_slack);
       if (env.steps_late > 0)
         env.scoreboard.note_miss("progress", $sformatf(
-                                 "%0d of %0d steps over their active-state count plus 16, worst by %0d cycles",
-                                 env.steps_late, env.steps_seen, -env.worst_step_slack));
+                                 "%s corpus, %0d of %0d steps over their active-state count plus 16, worst by %0d cycles",
+                                 form, env.steps_late, env.steps_seen, -env.worst_step_slack));
+      print_cycles(form, cycles, start_tags, tag_bytes, target_rate, tag_gaps);
     end
   endtask
+
+  // Where the cycles of the measured run went: input stalls, credits in use and step times
+  function void print_cycles(string form, longint unsigned cycles, int start_tags, real tag_bytes,
+                             real target_rate, int tag_gaps[$]);
+    longint unsigned took_sum = 0;
+    longint unsigned parent_sum = 0;
+    int over_gap = 0;
+    int over_lexer = 0;
+    int lexer_rate = env.small_build ? 1 : 4;
+    int total = int'(env.progress.credits_total);
+    string held_text = "";
+    string engine_text = "";
+    longint unsigned lexer_cycles = (env.driver.bytes_sent + lexer_rate - 1) / lexer_rate;
+    foreach (step_took[i]) begin
+      took_sum += step_took[i];
+      parent_sum += step_parents[i];
+    end
+    $display("cycles: %s corpus, source valid %0d cycles, tready low in %0d (%.1f%%), %0d of them with no free credit (%.1f%% of the stalls)",
+             form, valid_cycles, stall_cycles, percent(stall_cycles, valid_cycles),
+             stall_full_cycles, percent(stall_full_cycles, stall_cycles));
+    $display("cycles: %0d cycles past the %0d that the lexer's %0d bytes a cycle take (%.1f%% of the run)",
+             cycles - lexer_cycles, lexer_cycles, lexer_rate,
+             percent(cycles - lexer_cycles, cycles));
+    for (int held = 0; held <= total; held++)
+      held_text = {held_text, $sformatf(" %0d: %.1f%%", held, percent(
+                   held_cycles.exists(held) ? held_cycles[held] : 0, valid_cycles))};
+    foreach (engine_cycles[count])
+      engine_text = {engine_text, $sformatf(" %0d: %.1f%%", count, percent(
+                     engine_cycles[count], valid_cycles))};
+    $display("cycles: credits held of %0d, share of the valid cycles,%s", total, held_text);
+    $display("cycles: start tags inside the step engine, share of the valid cycles,%s",
+             engine_text);
+    $display("cycles: %.2f cycles per start tag measured, %.2f allowed by the target, %.2f at the lexer's %0d bytes a cycle",
+             real'(cycles) / real'(start_tags), tag_bytes / target_rate, tag_bytes / lexer_rate,
+             lexer_rate);
+
+    // Pair each step with the bytes since the start tag before it, both in stream order
+    if (step_took.size() != tag_gaps.size()) begin
+      $display("cycles: %0d steps against %0d start tags, step times not paired with their bytes",
+               step_took.size(), tag_gaps.size());
+      return;
+    end
+    foreach (step_took[i]) begin
+      if (real'(step_took[i]) > real'(tag_gaps[i]) / target_rate) over_gap++;
+      if (step_took[i] * lexer_rate > tag_gaps[i]) over_lexer++;
+    end
+    $display("cycles: %0d steps, %.1f cycles and %.1f parent states on average, step cycles summed %.2f times the run",
+             step_took.size(), real'(took_sum) / step_took.size(),
+             real'(parent_sum) / step_took.size(), real'(took_sum) / real'(cycles));
+    $display("cycles: %0d steps (%.1f%%) take longer than their bytes since the previous start tag allow at the target, %0d (%.1f%%) longer than at the lexer's rate",
+             over_gap, percent(over_gap, step_took.size()), over_lexer,
+             percent(over_lexer, step_took.size()));
+  endfunction
 
   // Report how many queries use // and predicates
   function void print_shares(gx_query queries[$]);
