@@ -72,6 +72,11 @@ module tb;
   // Connect the table request of the register unit's checker, for the table write reset test
   assign ctl.table_request = dut.u_gx_csr.u_gx_csr_chk.gx_csr_tbl_req;
 
+  // Connect the credit figures of the lexer's and the step engine's checkers
+  assign progress.credits_total = 32'(dut.u_gx_lex.u_gx_lex_chk.CREDITS);
+  assign progress.credits_free = 32'(dut.u_gx_lex.u_gx_lex_chk.gx_lex_credits_q);
+  assign progress.engine_tags = 32'(dut.u_gx_nfa.u_gx_nfa_chk.credit_owed);
+
   gx_env env;
   gx_tests tests;
 
