@@ -81,12 +81,12 @@ synthesis, so it is laid out unit by unit, as the flow does for a block past
 The run synthesizes the top, runs the top-level smoke test on its netlist
 from unknown state, checks that every control output is known on every clock
 edge after reset, and then lays out each block. A block passes when every
-net is routed, the router reports no DRC violation, setup slack at the slow
-corner (WC) and hold slack at the fast corner (BC) are not negative, every
-port has a minimum and a maximum delay, and the equivalence check of the
-routed netlist against the RTL ends equal. A missing report, figure or
-verdict fails the block. The run prints a table with these figures and the
-minutes each block took. ``PNR_UNITS=gx_sym,gx_nfa`` lays out only the units
+net is routed, the router reports no DRC violation, none of the four slack
+figures (setup and hold at the slow corner, WC, and at the fast corner, BC)
+is negative, every port bit has a minimum and a maximum delay in the final
+constraints, and the equivalence check of the routed netlist against the RTL
+ends equal. A missing report, figure or verdict fails the block. The run
+prints a table with these figures and the minutes each block took. ``PNR_UNITS=gx_sym,gx_nfa`` lays out only the units
 named, and ``PNR_STOP_AFTER=synthesis`` stops after synthesis of the blocks,
 which you can use to check that a run starts. Such a run ends with exit code
 2 and ``pnr: INCOMPLETE``. The README counts cells after synthesis, and the

@@ -15,7 +15,8 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 CONFIG = os.path.join(ROOT, "syn", "pnr", "config.mk")
 SDC = os.path.join(ROOT, "syn", "gx_xpf.sdc")
 UNITS = ["gx_sym", "gx_nfa", "gx_prd", "gx_res", "gx_stk", "gx_csr", "gx_lex", "gx_ing"]
-FIGURES = ["cells", "macros", "nets", "unrouted", "setup WC", "hold WC", "setup BC", "hold BC"]
+SLACKS = ["setup WC", "hold WC", "setup BC", "hold BC"]
+FIGURES = ["cells", "macros", "nets", "unrouted", *SLACKS]
 START = time.time()
 
 
@@ -104,9 +105,9 @@ def layout(build, top, work, args):
             failures.append(f"6_figures.rpt gives no {name}")
     if figures.get("unrouted", 1):
         failures.append(f"{figures.get('unrouted')} nets without wires")
-    for name in ("setup WC", "hold BC"):
-        if figures.get(name, -1) < 0:
-            failures.append(f"{name} slack {figures.get(name)} ps")
+    for name in SLACKS:
+        if name in figures and figures[name] < 0:
+            failures.append(f"{name} slack {figures[name]:.2f} ps")
     if os.path.exists(where("results", "6_final.sdc")):
         failures += check_delays(where("results", "6_final.sdc"), folder + "/" + top + ".v")
     else:
@@ -218,13 +219,13 @@ def main():
             say(f"{top}: FAIL {failure}")
     smoke, smoke_failures = smoke_run.result() if smoke_run else ("not run", [])
     failures += [("gx_xpf", f) for f in smoke_failures]
-    print(f"\n{'block':8} {'cells':>7} {'macros':>6} {'unrouted':>8} {'drc':>5} {'setup WC':>9} {'hold BC':>8} "
-          f"{'minutes':>7}  equivalence (slack in ps)")
+    print(f"\n{'block':8} {'cells':>7} {'macros':>6} {'unrouted':>8} {'drc':>5} "
+          + " ".join(f"{name:>9}" for name in SLACKS) + f" {'minutes':>7}  equivalence (slack in ps)")
     for top, figures in rows:
         show = lambda key, form="{:.0f}": form.format(figures[key]) if key in figures else "-"
         print(f"{top:8} {show('cells'):>7} {show('macros'):>6} {show('unrouted'):>8} {show('drc'):>5} "
-              f"{show('setup WC', '{:.1f}'):>9} {show('hold BC', '{:.1f}'):>8} {show('minutes', '{:.1f}'):>7}  "
-              f"{figures.get('equivalence', '-')}")
+              + " ".join(f"{show(name, '{:.1f}'):>9}" for name in SLACKS)
+              + f" {show('minutes', '{:.1f}'):>7}  {figures.get('equivalence', '-')}")
     print(f"gx_xpf synthesized netlist: {cells} cells, smoke test from unknown state: {smoke}")
     for top, failure in failures:
         print(f"pnr: FAIL {top}: {failure}")
