@@ -47,6 +47,48 @@ tag event's valid after each handshake and sets it again for the next event
 in the same step, so under Verilator only the first tag event of each case
 reaches the design.
 
+Constraints
+-----------
+
+Synthesis and every stage of the layout read the same constraints,
+``syn/gx_xpf.sdc``. They time the one clock, ``clk``, at 2,083 ps with 60 ps
+of uncertainty, and give the logic outside the block a fifth of the period
+(420 ps) as the maximum delay of every data port and 50 ps as its minimum.
+The reset input gets the same delays once placement has buffered its net,
+and is untimed before that.
+
+The port delays are referred to a virtual clock, ``clk_outside``, of the
+same period. Its source latency (``gx_clock_insertion``) stands for the clock
+tree's insertion delay at the registers outside the block, which sit at
+about the same depth of the tree as those inside. After the clock tree the
+layout times the inside with the propagated clock, and an input is launched
+and an output captured at that latency rather than at the ideal edge, so
+each port keeps the budget that the file gives it. The value is given as
+source latency because the flow propagates every clock after the clock tree,
+which drops a virtual clock's network latency. Until the tree exists,
+``clk`` carries the same value as ideal latency, so synthesis and placement
+see the same budget, and the propagated clock replaces it afterwards.
+
+The value is 148 ps, the mean over four layouts of the small build's
+``gx_res`` alone (``python3 syn/pnr/run_pnr.py --build small --units gx_res
+--cores 2``, given 60, 109, 133 and 176 ps) of the median clock arrival at its
+3,035 registers at the slow corner. These medians ranged from 109 to 176 ps,
+because the tree and the repairs after it follow the timing, and a fifth
+layout with the final value gave 137 ps. One value serves both corners, and
+at the fast corner the same registers see the clock at 52 to 87 ps. There
+the layout charges an output about 80 ps more hold than the logic outside
+needs and spares an input as much, and the reverse for setup, while the two
+sides of a port between two units still add up to the budget. A unit whose
+own tree is deeper or shallower than that of ``gx_res`` sees the difference
+at its ports, as setup time gained or lost at its inputs and the reverse at
+its outputs.
+
+Every input but the clock is driven by a ``BUFx2_ASAP7_75t_R`` (pin ``Y``),
+and every output drives 2 fF, about four inputs of that buffer. The clock
+port has no driving cell, because the clock tree starts there. The flow
+writes the driving cell with the slow corner's library, so at the fast
+corner the inputs are driven by the slow buffer too.
+
 Synthesis
 ---------
 
@@ -83,14 +125,15 @@ from unknown state, checks that every control output is known on every clock
 edge after reset, and then lays out each block. A block passes when every
 net is routed, the router reports no DRC violation, none of the four slack
 figures (setup and hold at the slow corner, WC, and at the fast corner, BC)
-is negative, every port bit has a minimum and a maximum delay in the final
-constraints, and the equivalence check of the routed netlist against the RTL
-ends equal. A missing report, figure or verdict fails the block. The run
-prints a table with these figures and the minutes each block took. ``PNR_UNITS=gx_sym,gx_nfa`` lays out only the units
-named, and ``PNR_STOP_AFTER=synthesis`` stops after synthesis of the blocks,
-which you can use to check that a run starts. Such a run ends with exit code
-2 and ``pnr: INCOMPLETE``. The README counts cells after synthesis, and the
-cells that the layout adds are mostly hold buffers.
+is negative, every port bit but the clock has a minimum and a maximum delay
+in the final constraints, and the equivalence check of the routed netlist
+against the RTL ends equal. A missing report, figure or verdict fails the
+block. The run prints a table with these figures and the minutes each block
+took. ``PNR_UNITS=gx_sym,gx_nfa`` lays out only the units named, and
+``PNR_STOP_AFTER=synthesis`` stops after synthesis of the blocks, which you
+can use to check that a run starts. Such a run ends with exit code 2 and
+``pnr: INCOMPLETE``. The README counts cells after synthesis, and the cells
+that the layout adds are mostly hold buffers.
 
 Equivalence
 -----------
