@@ -493,6 +493,15 @@ Exactly a quarter of the queries use ``//`` and a fifth carry a predicate,
 rounded to the nearest query, and some name an element that no document
 holds. The documents are sent back to back with no output backpressure.
 
+The test measures the corpus twice, each time with its own query set: first
+indented, with a line break and indentation before every element (about 41
+bytes a start tag), then compact, with no whitespace between tags (about 26
+bytes a start tag). Each form is held to the throughput target, and every
+line below is printed once per form, with the bytes per start tag beside the
+throughput. The ``cycles:`` lines split each form's cycles into those in
+which the block holds ``tready`` low, those with every work credit held and
+those with start tags queued ahead of the step engine.
+
 The test prints these lines, which you can quote:
 
 .. list-table::
