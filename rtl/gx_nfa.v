@@ -490,9 +490,13 @@ module gx_nfa #(
   wire gx_nfa_lt_bank;
   wire [GX_TBL_ADDR_W-1:0] gx_nfa_lt_row;
   wire [GX_TBUCKET_W-1:0] gx_nfa_lt_rdata[0:GX_LANES-1];
+  wire [GX_LANES-1:0] gx_nfa_sv_valid;
+  wire [2*GX_LANES-1:0] gx_nfa_sv_allow;
 
   generate
     for (gl = 0; gl < GX_LANES; gl = gl + 1) begin : g_lane
+      // A lane takes the verdicts of the other lanes only
+      localparam [31:0] OWN_BIT = 32'd1 << gl;
       gx_nfa_lane u_lane (
           .clk                (clk),
           .rst_n              (rst_n),
@@ -529,7 +533,11 @@ module gx_nfa #(
           .gx_nfa_lt_bank     (gx_nfa_lt_bank),
           .gx_nfa_lt_row      (gx_nfa_lt_row),
           .gx_nfa_lt_wdata    (gx_csr_tbl_wdata[GX_TBUCKET_W-1:0]),
-          .gx_nfa_lt_rdata    (gx_nfa_lt_rdata[gl])
+          .gx_nfa_lt_rdata    (gx_nfa_lt_rdata[gl]),
+          .gx_nfa_sv_valid    (gx_nfa_sv_valid & ~OWN_BIT[GX_LANES-1:0]),
+          .gx_nfa_sv_allow    (gx_nfa_sv_allow),
+          .gx_nfa_sv_out_valid(gx_nfa_sv_valid[gl]),
+          .gx_nfa_sv_out_allow(gx_nfa_sv_allow[gl*2+:2])
       );
     end
   endgenerate

@@ -28,7 +28,14 @@ module gx_nfa_iq (
     gx_nfa_in_tag,
     gx_nfa_in_pos,
     gx_nfa_in_home,
-    gx_nfa_in_spread
+    gx_nfa_in_spread,
+    gx_nfa_in_other,
+    gx_nfa_tk_take,
+    gx_nfa_sv_valid,
+    gx_nfa_sv_allow,
+    gx_nfa_sv_ready,
+    gx_nfa_sv_head,
+    gx_nfa_sv_take
 );
 
   // Take the shared definitions, most of which this unit does not use
@@ -42,6 +49,8 @@ module gx_nfa_iq (
   localparam IQ_IW = 3;
   localparam TAG_W = 3;
   localparam SLOT_IW = (SPW >= 8) ? 3 : (SPW >= 4) ? 2 : 1;
+  localparam SV_DEPTH = 16;
+  localparam SV_IW = 4;
 
   input wire clk;
   input wire rst_n;
@@ -72,9 +81,17 @@ module gx_nfa_iq (
   output wire [SLOT_IW-1:0] gx_nfa_in_pos;
   output wire gx_nfa_in_home;
   output wire gx_nfa_in_spread;
+  output wire gx_nfa_in_other;
+  input wire gx_nfa_tk_take;
+  input wire [GX_LANES-1:0] gx_nfa_sv_valid;
+  input wire [2*GX_LANES-1:0] gx_nfa_sv_allow;
+  output wire [GX_LANES-1:0] gx_nfa_sv_ready;
+  output wire [2*GX_LANES-1:0] gx_nfa_sv_head;
+  input wire [GX_LANES-1:0] gx_nfa_sv_take;
 
   integer i;
   integer k;
+  genvar gh;
 
   // Issue queue: every state of a parent word that belongs to this lane in one cycle, with
   // the bucket of its element symbol
@@ -208,11 +225,47 @@ module gx_nfa_iq (
     end
   end
 
+  // Verdicts of the spread states that other lanes own, one FIFO per owner. Every lane takes
+  // the spread states in the same order, so each FIFO delivers its owner's verdicts in the
+  // order in which this lane meets the states. An empty FIFO passes the owner's register on.
+  // A verdict waits for a state in this queue or in the lane's probe queue, so the FIFO
+  // holds at most the two queues' depths.
+  generate
+    for (gh = 0; gh < GX_LANES; gh = gh + 1) begin : g_sv
+      reg [1:0] gx_nfa_sv_q[0:SV_DEPTH-1];
+      reg [SV_IW-1:0] gx_nfa_sv_rd_q, gx_nfa_sv_wr_q;
+      reg [SV_IW:0] gx_nfa_sv_count_q;
+      wire gx_nfa_sv_empty = gx_nfa_sv_count_q == {(SV_IW + 1) {1'b0}};
+      assign gx_nfa_sv_ready[gh] = !gx_nfa_sv_empty || gx_nfa_sv_valid[gh];
+      assign gx_nfa_sv_head[gh*2+:2] = gx_nfa_sv_empty ? gx_nfa_sv_allow[gh*2+:2] :
+          gx_nfa_sv_q[gx_nfa_sv_rd_q];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          gx_nfa_sv_count_q <= {(SV_IW + 1) {1'b0}};
+          gx_nfa_sv_rd_q <= {SV_IW{1'b0}};
+          gx_nfa_sv_wr_q <= {SV_IW{1'b0}};
+          for (k = 0; k < SV_DEPTH; k = k + 1) gx_nfa_sv_q[k] <= 2'b00;
+        end else begin
+          gx_nfa_sv_count_q <= gx_nfa_sv_count_q + gx_nfa_sv_valid[gh] - gx_nfa_sv_take[gh];
+          if (gx_nfa_sv_valid[gh]) begin
+            gx_nfa_sv_q[gx_nfa_sv_wr_q] <= gx_nfa_sv_allow[gh*2+:2];
+            gx_nfa_sv_wr_q <= gx_nfa_sv_wr_q + 1'b1;
+          end
+          if (gx_nfa_sv_take[gh]) gx_nfa_sv_rd_q <= gx_nfa_sv_rd_q + 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  // A spread state of another lane leaves as a token for the probe queue instead of firing
+  assign gx_nfa_in_other = GX_LANES > 1 && gx_nfa_in_spread && !gx_nfa_in_home;
+
   // Take the next state, or let it pass the empty queue
   assign gx_nfa_byp = gx_nfa_iq_empty && gx_nfa_iq_push && gx_nfa_iq_want != {SPW{1'b0}} &&
-      gx_nfa_in_go;
-  assign gx_nfa_in_fire = (!gx_nfa_iq_empty && gx_nfa_in_go) || gx_nfa_byp;
-  assign gx_nfa_iq_pop = !gx_nfa_iq_empty && gx_nfa_in_go;
+      gx_nfa_in_go && !gx_nfa_in_other;
+  assign gx_nfa_in_fire = (!gx_nfa_iq_empty && gx_nfa_in_go && !gx_nfa_in_other) || gx_nfa_byp;
+  assign gx_nfa_iq_pop = (!gx_nfa_iq_empty && gx_nfa_in_go && !gx_nfa_in_other) || gx_nfa_tk_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -35,7 +35,11 @@ module gx_nfa_lane (
     gx_nfa_lt_bank,
     gx_nfa_lt_row,
     gx_nfa_lt_wdata,
-    gx_nfa_lt_rdata
+    gx_nfa_lt_rdata,
+    gx_nfa_sv_valid,
+    gx_nfa_sv_allow,
+    gx_nfa_sv_out_valid,
+    gx_nfa_sv_out_allow
 );
 
   // Take the shared definitions, most of which this unit does not use
@@ -59,9 +63,10 @@ module gx_nfa_lane (
   localparam HOP_W = 6;
   localparam PEND_W = 6;
   localparam HA_W = GX_STATE_W - GX_NBANK_W;
-  localparam PQ_W = STEP_W + GX_STATE_W + 2 * GX_TBKT_W + 4;
+  localparam PQ_W = STEP_W + GX_STATE_W + 2 * GX_TBKT_W + 6;
   localparam TAG_W = 3;
   localparam SLOT_IW = (SPW >= 8) ? 3 : (SPW >= 4) ? 2 : 1;
+  localparam [GX_STATE_W-1:0] LANE_MASK = GX_LANES - 1;
 
   input wire clk;
   input wire rst_n;
@@ -102,6 +107,10 @@ module gx_nfa_lane (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [GX_TBUCKET_W-1:0] gx_nfa_lt_wdata;
   output wire [GX_TBUCKET_W-1:0] gx_nfa_lt_rdata;
+  input wire [GX_LANES-1:0] gx_nfa_sv_valid;
+  input wire [2*GX_LANES-1:0] gx_nfa_sv_allow;
+  output reg gx_nfa_sv_out_valid;
+  output reg [1:0] gx_nfa_sv_out_allow;
 
   integer i;
   integer k;
@@ -120,19 +129,23 @@ module gx_nfa_lane (
   wire [SLOT_IW-1:0] gx_nfa_in_pos;
   wire gx_nfa_in_home;
   wire gx_nfa_in_spread;
+  wire gx_nfa_in_other;
+  wire gx_nfa_tk_take;
+  wire [GX_LANES-1:0] gx_nfa_sv_ready;
+  wire [2*GX_LANES-1:0] gx_nfa_sv_head;
+  wire [GX_LANES-1:0] gx_nfa_sv_take;
 
   // Verdict of the stack's dedup for a marked state that is still on its way
   `include "gx_nfa_cancel.vh"
   wire gx_nfa_dv_here = gx_nfa_dv_valid;
 
-  // Probe queue, which holds the wildcard probes that follow a header
+  // Probe queue, which holds the wildcard probes that follow a header and the tokens of
+  // spread states that other lanes own
   reg [3:0] gx_nfa_pq_count_q;
   reg gx_nfa_r1_v, gx_nfa_r2_v;
   reg gx_nfa_r1_hdr, gx_nfa_r2_hdr;
-  reg gx_nfa_r1_first, gx_nfa_r2_first;
-  wire [4:0] gx_nfa_pq_used = {1'b0, gx_nfa_pq_count_q} +
-      (gx_nfa_r1_v && (gx_nfa_r1_hdr || gx_nfa_r1_first)) +
-      (gx_nfa_r2_v && (gx_nfa_r2_hdr || gx_nfa_r2_first));
+  wire [4:0] gx_nfa_pq_used = {1'b0, gx_nfa_pq_count_q} + (gx_nfa_r1_v && gx_nfa_r1_hdr) +
+      (gx_nfa_r2_v && gx_nfa_r2_hdr);
   wire gx_nfa_in_room = gx_nfa_pq_used < PQ_DEPTH;
 
   // Chain continuations
@@ -199,10 +212,13 @@ module gx_nfa_lane (
   // Take the next state into the header and bucket reads when no continuation needs the
   // transition bank
   // A queued probe goes ahead of the next state, because it belongs to an older state and
-  // possibly an older step, which a streaming child's states must not hold back
+  // possibly an older step, which a streaming child's states must not hold back. The probe
+  // of a token yields to a state of its own step instead, because the token left the issue
+  // queue without a read and the two would otherwise cost the step two cycles.
   wire gx_nfa_pq_ready;
-  wire gx_nfa_in_go = !gx_nfa_cs_pick_v && !gx_nfa_pq_ready && gx_nfa_in_room &&
-      gx_nfa_chain_room && gx_nfa_credit[gx_nfa_in_step];
+  wire gx_nfa_pq_yield;
+  wire gx_nfa_in_go = !gx_nfa_cs_pick_v && (!gx_nfa_pq_ready || gx_nfa_pq_yield) &&
+      gx_nfa_in_room && gx_nfa_chain_room && gx_nfa_credit[gx_nfa_in_step];
 
   gx_nfa_iq u_iq (
       .clk              (clk),
@@ -233,7 +249,14 @@ module gx_nfa_lane (
       .gx_nfa_in_tag    (gx_nfa_in_tag),
       .gx_nfa_in_pos    (gx_nfa_in_pos),
       .gx_nfa_in_home   (gx_nfa_in_home),
-      .gx_nfa_in_spread (gx_nfa_in_spread)
+      .gx_nfa_in_spread (gx_nfa_in_spread),
+      .gx_nfa_in_other  (gx_nfa_in_other),
+      .gx_nfa_tk_take   (gx_nfa_tk_take),
+      .gx_nfa_sv_valid  (gx_nfa_sv_valid),
+      .gx_nfa_sv_allow  (gx_nfa_sv_allow),
+      .gx_nfa_sv_ready  (gx_nfa_sv_ready),
+      .gx_nfa_sv_head   (gx_nfa_sv_head),
+      .gx_nfa_sv_take   (gx_nfa_sv_take)
   );
 
   // Probe queue entries
@@ -247,17 +270,56 @@ module gx_nfa_lane (
   wire [GX_TBKT_W-1:0] gx_nfa_pq_bkt_w = gx_nfa_pq_head[STEP_W+GX_STATE_W+GX_TBKT_W+:GX_TBKT_W];
   wire [2:0] gx_nfa_pq_flags = gx_nfa_pq_head[STEP_W+GX_STATE_W+2*GX_TBKT_W+:3];
   wire gx_nfa_pq_home = gx_nfa_pq_head[STEP_W+GX_STATE_W+2*GX_TBKT_W+3];
+  wire gx_nfa_pq_token = gx_nfa_pq_head[STEP_W+GX_STATE_W+2*GX_TBKT_W+4];
+  wire gx_nfa_pq_dead = gx_nfa_pq_head[STEP_W+GX_STATE_W+2*GX_TBKT_W+5];
+  wire [PQ_W-1:0] gx_nfa_pq_next = gx_nfa_pq_q[gx_nfa_pq_rd_q+1'b1];
+  wire [GX_STATE_W-1:0] gx_nfa_pq_next_state = gx_nfa_pq_next[STEP_W+:GX_STATE_W];
+  wire gx_nfa_pq_next_token = gx_nfa_pq_next[STEP_W+GX_STATE_W+2*GX_TBKT_W+4];
+  wire gx_nfa_pq_next_dead = gx_nfa_pq_next[STEP_W+GX_STATE_W+2*GX_TBKT_W+5];
 
   // A queued entry holds up to three probes: the wildcard key in the lane's own bank, and
-  // for a spread state of a lane with two banks the named and wildcard keys in the other
+  // for a spread state of a lane with two banks the named and wildcard keys in the other. A
+  // resolved token uses the first two for its wildcard and named keys in the lane's own bank.
   reg [2:0] gx_nfa_pq_issued_q;
   wire [2:0] gx_nfa_pq_left = gx_nfa_pq_flags & ~gx_nfa_pq_issued_q;
   wire [2:0] gx_nfa_pq_pick = gx_nfa_pq_left[0] ? 3'b001 : gx_nfa_pq_left[1] ? 3'b010 : 3'b100;
   wire gx_nfa_pq_final = (gx_nfa_pq_left & ~gx_nfa_pq_pick) == 3'b000;
-  assign gx_nfa_pq_ready = gx_nfa_pq_nonempty && gx_nfa_credit[gx_nfa_pq_step] &&
-      gx_nfa_chain_room;
-  wire gx_nfa_head_go = !gx_nfa_cs_pick_v && gx_nfa_pq_ready;
+  assign gx_nfa_pq_ready = gx_nfa_pq_nonempty && !gx_nfa_pq_token && gx_nfa_pq_flags != 3'b000 &&
+      gx_nfa_credit[gx_nfa_pq_step] && gx_nfa_chain_room;
+  assign gx_nfa_pq_yield = !gx_nfa_pq_home && gx_nfa_pq_step == gx_nfa_in_step;
+  wire gx_nfa_head_go = !gx_nfa_cs_pick_v && gx_nfa_pq_ready && !gx_nfa_in_fire;
   wire gx_nfa_pq_pop = gx_nfa_head_go && gx_nfa_pq_final;
+
+  // A token whose verdict allowed no probe leaves without a read
+  wire gx_nfa_pq_void = gx_nfa_pq_nonempty && !gx_nfa_pq_token && gx_nfa_pq_flags == 3'b000;
+
+  // Resolve the oldest token, at the head or behind a head that is no token, when its owner's
+  // verdict is here. It turns into the probes that the verdict allows, and none when the state
+  // was cancelled.
+  wire gx_nfa_rs_head = gx_nfa_pq_nonempty && gx_nfa_pq_token;
+  wire gx_nfa_rs_next = gx_nfa_pq_nonempty && !gx_nfa_pq_token && gx_nfa_pq_count_q > 4'd1 &&
+      gx_nfa_pq_next_token;
+  wire [2:0] gx_nfa_rs_at = gx_nfa_rs_head ? gx_nfa_pq_rd_q : gx_nfa_pq_rd_q + 1'b1;
+  wire [GX_STATE_W-1:0] gx_nfa_rs_state = gx_nfa_rs_head ? gx_nfa_pq_state : gx_nfa_pq_next_state;
+  wire gx_nfa_rs_dead = gx_nfa_rs_head ? gx_nfa_pq_dead : gx_nfa_pq_next_dead;
+  reg [GX_LANES-1:0] gx_nfa_rs_owner;
+  reg gx_nfa_rs_ready;
+  reg [1:0] gx_nfa_rs_allow;
+  always @* begin
+    gx_nfa_rs_ready = 1'b0;
+    gx_nfa_rs_allow = 2'b00;
+    for (k = 0; k < GX_LANES; k = k + 1) begin
+      gx_nfa_rs_owner[k] = (gx_nfa_rs_state & LANE_MASK) == k[GX_STATE_W-1:0];
+      if (gx_nfa_rs_owner[k]) begin
+        gx_nfa_rs_ready = gx_nfa_sv_ready[k];
+        gx_nfa_rs_allow = gx_nfa_sv_head[k*2+:2];
+      end
+    end
+  end
+  wire gx_nfa_tk_resolve = (gx_nfa_rs_head || gx_nfa_rs_next) && gx_nfa_rs_ready;
+  wire [2:0] gx_nfa_rs_flags = gx_nfa_rs_dead ? 3'b000 :
+      {1'b0, gx_nfa_rs_allow[0], gx_nfa_rs_allow[1]};
+  assign gx_nfa_sv_take = gx_nfa_tk_resolve ? gx_nfa_rs_owner : {GX_LANES{1'b0}};
   wire gx_nfa_pq_wild = !gx_nfa_pq_pick[1];
   wire gx_nfa_pq_other = !gx_nfa_pq_pick[0];
   wire [GX_TBKT_W-1:0] gx_nfa_pq_bkt = gx_nfa_pq_wild ? gx_nfa_pq_bkt_w : gx_nfa_pq_bkt_n;
@@ -395,8 +457,6 @@ module gx_nfa_lane (
       gx_nfa_r2_wild <= 1'b0;
       gx_nfa_r1_other <= 1'b0;
       gx_nfa_r2_other <= 1'b0;
-      gx_nfa_r1_first <= 1'b0;
-      gx_nfa_r2_first <= 1'b0;
       gx_nfa_r1_spread <= 1'b0;
       gx_nfa_r2_spread <= 1'b0;
       gx_nfa_r1_state <= {GX_STATE_W{1'b0}};
@@ -422,8 +482,6 @@ module gx_nfa_lane (
       gx_nfa_r2_wild <= gx_nfa_r1_wild;
       gx_nfa_r1_other <= gx_nfa_p_other;
       gx_nfa_r2_other <= gx_nfa_r1_other;
-      gx_nfa_r1_first <= gx_nfa_in_fire && !gx_nfa_in_home;
-      gx_nfa_r2_first <= gx_nfa_r1_first;
       gx_nfa_r1_spread <= gx_nfa_in_spread;
       gx_nfa_r2_spread <= gx_nfa_r1_spread;
       gx_nfa_r1_state <= gx_nfa_p_state;
@@ -462,13 +520,10 @@ module gx_nfa_lane (
     1'b1,
     gx_nfa_hdr[GX_HDR_SELF]
   } : {4 * GX_TGT_W{1'b0}};
-  wire gx_nfa_r2_first_live = gx_nfa_r2_live && gx_nfa_r2_first;
-  wire gx_nfa_r2_known = gx_nfa_r2_sym < GX_SYM_UNKNOWN;
   wire gx_nfa_r2_two = BANKS == 2 && gx_nfa_r2_spread;
 
   // Queue the further probes of a state: its wildcard key, and the keys of a spread state in
-  // the other bank of a lane that has two. A lane that probes a spread state it does not own
-  // has no header, so it probes both keys wherever the element allows them.
+  // the other bank of a lane that has two
   reg [2:0] gx_nfa_pq_in_flags;
   always @* begin
     gx_nfa_pq_in_flags = 3'b000;
@@ -476,13 +531,32 @@ module gx_nfa_lane (
       gx_nfa_pq_in_flags[0] = gx_nfa_hdr[GX_HDR_PWILD] && gx_nfa_r2_pany;
       gx_nfa_pq_in_flags[1] = gx_nfa_r2_two && gx_nfa_r2_named;
       gx_nfa_pq_in_flags[2] = gx_nfa_r2_two && gx_nfa_hdr[GX_HDR_PWILD] && gx_nfa_r2_pany;
-    end else if (gx_nfa_r2_first_live) begin
-      gx_nfa_pq_in_flags[0] = gx_nfa_r2_pany;
     end
   end
   wire gx_nfa_pq_push = gx_nfa_pq_in_flags != 3'b000;
-  wire gx_nfa_r2_probe = gx_nfa_r2_live &&
-      (gx_nfa_r2_hdr ? gx_nfa_r2_named : (!gx_nfa_r2_first || gx_nfa_r2_known));
+  wire gx_nfa_r2_probe = gx_nfa_r2_live && (!gx_nfa_r2_hdr || gx_nfa_r2_named);
+
+  // Publish the verdict of an owned spread state to the other lanes, also for a cancelled one
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gx_nfa_sv_out_valid <= 1'b0;
+      gx_nfa_sv_out_allow <= 2'b00;
+    end else begin
+      gx_nfa_sv_out_valid <= GX_LANES > 1 && gx_nfa_r2_v && gx_nfa_r2_hdr && gx_nfa_r2_spread;
+      gx_nfa_sv_out_allow[0] <= gx_nfa_r2_hdr_live && gx_nfa_r2_named;
+      gx_nfa_sv_out_allow[1] <= gx_nfa_r2_hdr_live && gx_nfa_hdr[GX_HDR_PWILD] && gx_nfa_r2_pany;
+    end
+  end
+
+  // Take a spread state of another lane from the issue queue into the probe queue as a token,
+  // with no read, once any dedup verdict on it has come. It holds the buckets of both keys.
+  wire gx_nfa_in_settled = !gx_nfa_in_pend || gx_nfa_in_clear;
+  assign gx_nfa_tk_take = gx_nfa_in_other && gx_nfa_iq_count_q != {(IQ_IW + 1) {1'b0}} &&
+      gx_nfa_in_settled && gx_nfa_in_room;
+  wire [15:0] gx_nfa_in_s16 = {{(16 - GX_STATE_W) {1'b0}}, gx_nfa_in_state};
+  wire [GX_TBKT_W-1:0] gx_nfa_tk_bkt_w = gx_nfa_bucket_of(gx_nfa_in_s16, GX_SYM_WILD);
+  wire gx_nfa_tk_dead = gx_nfa_in_dead || gx_nfa_in_cancel;
+  wire [2:0] gx_nfa_tk_slot = gx_nfa_pq_wr_q + gx_nfa_pq_push;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -490,6 +564,7 @@ module gx_nfa_lane (
     end else begin
       if (gx_nfa_pq_push)
         gx_nfa_pq_q[gx_nfa_pq_wr_q] <= {
+          2'b00,
           gx_nfa_r2_hdr,
           gx_nfa_pq_in_flags,
           gx_nfa_r2_bkt_w,
@@ -497,6 +572,21 @@ module gx_nfa_lane (
           gx_nfa_r2_state,
           gx_nfa_r2_step
         };
+      if (gx_nfa_tk_take)
+        gx_nfa_pq_q[gx_nfa_tk_slot] <= {
+          gx_nfa_tk_dead,
+          1'b1,
+          1'b0,
+          3'b000,
+          gx_nfa_tk_bkt_w,
+          gx_nfa_in_bkt,
+          gx_nfa_in_state,
+          gx_nfa_in_step
+        };
+      if (gx_nfa_tk_resolve) begin
+        gx_nfa_pq_q[gx_nfa_rs_at][STEP_W+GX_STATE_W+2*GX_TBKT_W+:3] <= gx_nfa_rs_flags;
+        gx_nfa_pq_q[gx_nfa_rs_at][STEP_W+GX_STATE_W+2*GX_TBKT_W+4]  <= 1'b0;
+      end
     end
   end
 
@@ -600,9 +690,10 @@ module gx_nfa_lane (
         gx_nfa_cs_bkt_q[gx_nfa_cs_free] <= gx_nfa_r2_bkt + 1'b1;
         gx_nfa_cs_hop_q[gx_nfa_cs_free] <= gx_nfa_r2_hop + 1'b1;
       end
-      gx_nfa_pq_count_q <= gx_nfa_pq_count_q + gx_nfa_pq_push - gx_nfa_pq_pop;
-      if (gx_nfa_pq_push) gx_nfa_pq_wr_q <= gx_nfa_pq_wr_q + 1'b1;
-      if (gx_nfa_pq_pop) gx_nfa_pq_rd_q <= gx_nfa_pq_rd_q + 1'b1;
+      gx_nfa_pq_count_q <= gx_nfa_pq_count_q + gx_nfa_pq_push + gx_nfa_tk_take - gx_nfa_pq_pop -
+          gx_nfa_pq_void;
+      gx_nfa_pq_wr_q <= gx_nfa_pq_wr_q + gx_nfa_pq_push + gx_nfa_tk_take;
+      if (gx_nfa_pq_pop || gx_nfa_pq_void) gx_nfa_pq_rd_q <= gx_nfa_pq_rd_q + 1'b1;
     end
   end
 
@@ -629,7 +720,8 @@ module gx_nfa_lane (
             + (gx_nfa_pq_push && gx_nfa_r2_step == k[STEP_W-1:0])
             + (gx_nfa_head_go && !gx_nfa_pq_final && gx_nfa_pq_step == k[STEP_W-1:0])
             + (gx_nfa_spawn && gx_nfa_r2_step == k[STEP_W-1:0])
-            - (gx_nfa_r2_v && gx_nfa_r2_step == k[STEP_W-1:0]);
+            - (gx_nfa_r2_v && gx_nfa_r2_step == k[STEP_W-1:0])
+            - (gx_nfa_pq_void && gx_nfa_pq_step == k[STEP_W-1:0]);
         if (gx_nfa_fault_clear && gx_nfa_take_step == k[STEP_W-1:0]) gx_nfa_fault_q[k] <= 1'b0;
         else if (gx_nfa_r2_fault && gx_nfa_r2_step == k[STEP_W-1:0]) gx_nfa_fault_q[k] <= 1'b1;
       end

@@ -25,7 +25,8 @@ split into nine modules, each in a file of its own name:
      - Header and transition banks, probe pipeline, chain continuations and
        work counts of one lane
    * - ``gx_nfa_iq``
-     - Issue queue of one lane, with its bypass
+     - Issue queue of one lane, with its bypass, and the lane's verdict FIFOs
+       of spread states
    * - ``gx_nfa_offer``
      - Output FIFOs and offer registers of one lane
    * - ``gx_nfa_col``
@@ -186,13 +187,40 @@ Spread states
 A state at or above ``SPREAD_FIRST`` is a spread state. The issue stage
 compares each state of the next word with the register and sends a spread
 state to every lane. Its home lane does the header work as usual and probes
-its own bank. Every other lane probes bucket ``h`` of (state, element symbol)
-and its chain in its own bank, and the wildcard key when the element
-satisfies a predicate, because it has no header. A probe of a state that has
-no entry in a bank finds nothing there. In the small build the one lane owns
-both banks, so it queues the named and wildcard probes of the other bank
-after the header, as two more probes of the probe queue. The bound checker
-counts only the home lane's probes.
+its own bank. At stage R2 it also publishes a verdict of two bits in a
+register that every other lane sees. Bit 0 is header bit 0 with a known
+element symbol, and bit 1 is header bit 1 with at least one satisfied
+predicate. A cancelled state publishes a verdict that allows nothing.
+
+Every other lane moves the state from the head of its issue queue into its
+probe queue as a token, without a read, once any dedup verdict on the state
+has come. Each lane keeps a verdict FIFO of 16 entries for every other lane.
+Every lane takes the spread states in the same order, so the FIFO from lane
+``H`` delivers the verdicts of ``H`` in the order in which the lane meets the
+states of ``H``, and an empty FIFO passes the register straight on. The
+oldest token, at the head of the probe queue or right behind a head that is
+no token, takes its verdict and turns into the probes that it allows: the
+probe on (state, element symbol) for bit 0 and the probe on (state,
+wildcard) for bit 1, each with its chain in the lane's own bank. A token
+that is allowed no probe, or whose state was cancelled, leaves without a
+read, so no chain walk starts from it. Such a lane's first probe of a spread
+state issues four cycles after the home lane entered stage P with it at the
+earliest. The probe of a token yields stage P to the next state of the issue
+queue when both belong to the same step, so a spread state costs each other
+lane one cycle for each probe that its header allows.
+
+A lane never waits for a verdict with its own states behind it, and the home
+lane needs no verdict, so every verdict comes. A FIFO holds at most as many
+verdicts as the issue queue and the probe queue hold states (8 each), so it
+cannot overflow. A document abort or a failed step flushes no lane, and the
+tokens and verdicts of a failed document drain like the rest of its work. A
+reset empties the FIFOs with the queues.
+
+In the small build the one lane owns both banks, so it queues the named and
+wildcard probes of the other bank after the header, as two more probes of
+the probe queue, under the same header bits. The bound checker counts only
+the home lane's probes, and checks that every token turns into exactly the
+probes that its home lane's header allows.
 
 Collector
 ~~~~~~~~~

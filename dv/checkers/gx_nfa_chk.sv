@@ -97,6 +97,7 @@ module gx_nfa_chk #(
   localparam IQ_DEPTH = 8;
   localparam OF_DEPTH = 8;
   localparam PQ_DEPTH = 8;
+  localparam SV_DEPTH = IQ_DEPTH + PQ_DEPTH;
   localparam BOUND = 16;
 
   wire op_fire = gx_nfa_op_valid && gx_stk_op_ready;
@@ -294,6 +295,93 @@ module gx_nfa_chk #(
       end
     end
   endgenerate
+
+  // Verdict FIFOs of spread states: a lane never takes its own verdicts, and a FIFO holds at
+  // most the states of its owner that wait in the lane's issue and probe queues
+  generate
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_sv_chk
+      sv_not_own :
+      assert property (@(posedge clk) disable iff (!rst_n) !g_lane[gl].u_lane.gx_nfa_sv_valid[gl]);
+      for (gs = 0; gs < LANES; gs = gs + 1) begin : g_from_chk
+        sv_no_overflow :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          g_lane[gl].u_lane.u_iq.g_sv[gs].gx_nfa_sv_count_q <= SV_DEPTH);
+        sv_push_room :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          g_lane[gl].u_lane.gx_nfa_sv_valid[gs] &&
+            g_lane[gl].u_lane.u_iq.g_sv[gs].gx_nfa_sv_count_q == SV_DEPTH |->
+            g_lane[gl].u_lane.gx_nfa_sv_take[gs]);
+        sv_take_ready :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          g_lane[gl].u_lane.gx_nfa_sv_take[gs] |-> g_lane[gl].u_lane.gx_nfa_sv_ready[gs]);
+      end
+    end
+  endgenerate
+
+  // Header verdicts of spread states as their owners decode them, by step tag and state, with
+  // whether the state was live. A lane that does not own a spread state must turn its token
+  // into exactly the probes that the verdict allows, and probe no key that it excludes.
+  bit [2:0] owner_allow[int];
+  wire [LANES-1:0] lane_pub;
+  wire [LANES-1:0] lane_pub_live;
+  wire [1:0] lane_pub_bits[0:LANES-1];
+  wire [STATE_W-1:0] lane_pub_state[0:LANES-1];
+  wire [STEP_W-1:0] lane_pub_step[0:LANES-1];
+  wire [LANES-1:0] lane_res;
+  wire [2:0] lane_res_flags[0:LANES-1];
+  wire [STATE_W-1:0] lane_res_state[0:LANES-1];
+  wire [STEP_W-1:0] lane_res_step[0:LANES-1];
+  wire [LANES-1:0] lane_tprobe;
+  wire [2:0] lane_tprobe_pick[0:LANES-1];
+  wire [STATE_W-1:0] lane_tprobe_state[0:LANES-1];
+  wire [STEP_W-1:0] lane_tprobe_step[0:LANES-1];
+  generate
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_verdict
+      assign lane_pub[gl] = LANES > 1 && g_lane[gl].u_lane.gx_nfa_r2_v &&
+          g_lane[gl].u_lane.gx_nfa_r2_hdr && g_lane[gl].u_lane.gx_nfa_r2_spread;
+      assign lane_pub_live[gl] = !g_lane[gl].u_lane.gx_nfa_r2_dead;
+      assign lane_pub_bits[gl] = {
+        g_lane[gl].u_lane.gx_nfa_hdr[1] && g_lane[gl].u_lane.gx_nfa_r2_pany,
+        g_lane[gl].u_lane.gx_nfa_r2_named
+      };
+      assign lane_pub_state[gl] = g_lane[gl].u_lane.gx_nfa_r2_state;
+      assign lane_pub_step[gl] = g_lane[gl].u_lane.gx_nfa_r2_step;
+      assign lane_res[gl] = g_lane[gl].u_lane.gx_nfa_tk_resolve && !g_lane[gl].u_lane.gx_nfa_rs_dead;
+      assign lane_res_flags[gl] = g_lane[gl].u_lane.gx_nfa_rs_flags;
+      assign lane_res_state[gl] = g_lane[gl].u_lane.gx_nfa_rs_state;
+      assign lane_res_step[gl] =
+          g_lane[gl].u_lane.gx_nfa_pq_q[g_lane[gl].u_lane.gx_nfa_rs_at][STEP_W-1:0];
+      assign lane_tprobe[gl] = g_lane[gl].u_lane.gx_nfa_head_go && !g_lane[gl].u_lane.gx_nfa_pq_home;
+      assign lane_tprobe_pick[gl] = g_lane[gl].u_lane.gx_nfa_pq_pick;
+      assign lane_tprobe_state[gl] = g_lane[gl].u_lane.gx_nfa_pq_state;
+      assign lane_tprobe_step[gl] = g_lane[gl].u_lane.gx_nfa_pq_step;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    for (int l = 0; l < LANES; l++)
+    if (rst_n && lane_pub[l])
+      owner_allow[{lane_pub_step[l], lane_pub_state[l]}] = {lane_pub_live[l], lane_pub_bits[l]};
+  end
+
+  reg [LANES-1:0] res_follows;
+  reg [LANES-1:0] probe_allowed;
+  always @* begin
+    for (int l = 0; l < LANES; l++) begin
+      bit [2:0] rec;
+      rec = owner_allow.exists({lane_res_step[l], lane_res_state[l]}) ?
+          owner_allow[{lane_res_step[l], lane_res_state[l]}] : 3'b000;
+      res_follows[l] = !lane_res[l] || (rec[2] && lane_res_flags[l] == {1'b0, rec[0], rec[1]});
+      rec = owner_allow.exists({lane_tprobe_step[l], lane_tprobe_state[l]}) ?
+          owner_allow[{lane_tprobe_step[l], lane_tprobe_state[l]}] : 3'b000;
+      probe_allowed[l] = !lane_tprobe[l] || (rec[2] && !lane_tprobe_pick[l][2] &&
+          (!lane_tprobe_pick[l][0] || rec[1]) && (!lane_tprobe_pick[l][1] || rec[0]));
+    end
+  end
+  spread_token_follows_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) res_follows == '1);
+  spread_probe_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_allowed == '1);
 
   // The collector takes only offered targets, and closes a step with none left on offer
   take_offered :
