@@ -1622,6 +1622,154 @@ module tb_gx_nfa;
     ev_doc_end();
   endtask
 
+  // True when bucket index lies in the buckets that a chain from first can reach
+  function automatic bit in_reach(input int index, input int first);
+    return (index - first + GX_TBKT) % GX_TBKT <= GX_CHAIN_LIMIT;
+  endfunction
+
+  // True when a spread state sits outside bank junk and its key on sym starts clear of chain
+  function automatic bit clear_of(input int state, input int sym, input int junk, input int chain);
+    return state % GX_NBANKS != junk && !in_reach(bucket_of(state, sym), chain);
+  endfunction
+
+  // First spread state from start, in steps of GX_NBANKS, whose key on probe_sym stays clear of
+  // a chain at the home bucket of (state, chain_sym) in bank junk, and a second one after it
+  // whose two keys stay clear of that chain
+  task automatic pick_spread(input int start, input int chain_sym, input int probe_sym,
+                             input int junk, output int first, output int second);
+    int chain;
+    bit clear;
+    first = start;
+    while (!clear_of(first, probe_sym, junk, bucket_of(first, chain_sym))) first += GX_NBANKS;
+    chain  = bucket_of(first, chain_sym);
+    second = first;
+    do begin
+      second++;
+      clear = clear_of(second, probe_sym, junk, chain) && clear_of(second, chain_sym, junk, chain);
+    end while (!clear);
+  endtask
+
+  // A spread state whose header allows named keys only: its wildcard key is not probed in
+  // any bank, so a full chain at that key's home bucket in another bank costs nothing and a
+  // wildcard entry there is not delivered
+  task automatic case_spread_named();
+    int junk;
+    int r_chain;
+    int r_entry;
+    new_image(S0, 8);
+    gx_csr_spread_first = 900;
+    junk = (S0 + 1) % GX_NBANKS;
+    pick_spread(900, GX_SYM_WILD, SYM_B, junk, r_chain, r_entry);
+    set_hdr(S0, 1, 0, 0, 0, 0, 0);
+    add_trans(S0, SYM_A, GX_PKEY_NONE, tgt(r_chain, 0), 0);
+    add_trans(S0, SYM_D, GX_PKEY_NONE, tgt(r_entry, 0), 0);
+    set_hdr(r_chain, 1, 0, 0, tgt(1, 0), 0, 0);
+    add_trans(r_chain, SYM_B, GX_PKEY_NONE, tgt(2, 0), 0, (r_chain + 2) % GX_NBANKS);
+    fill_chain(junk, bucket_of(r_chain, GX_SYM_WILD), GX_CHAIN_LIMIT, 1);
+    set_hdr(r_entry, 1, 0, 0, 0, 0, 0);
+    add_trans(r_entry, GX_SYM_WILD, GX_PKEY_NONE, tgt(3, 0), 0, (r_entry + 1) % GX_NBANKS);
+    add_trans(r_entry, SYM_B, GX_PKEY_NONE, tgt(4, 0), 0, (r_entry + 1) % GX_NBANKS);
+    ev_start(SYM_A, 0);
+    ev_start(GX_SYM_UNKNOWN, 1, '{5});
+    ev_end();
+    ev_doc_end();
+    ev_start(SYM_A, 0);
+    ev_start(SYM_B, 1, '{5});
+    ev_end();
+    ev_doc_end();
+    ev_start(SYM_D, 0);
+    ev_start(GX_SYM_UNKNOWN, 1, '{5});
+    ev_end();
+    ev_doc_end();
+    ev_start(SYM_D, 0);
+    ev_start(SYM_B, 1, '{5});
+    ev_end();
+    ev_doc_end();
+  endtask
+
+  // The mirror case: a spread state whose header allows the wildcard key only
+  task automatic case_spread_wild();
+    int junk;
+    int r_chain;
+    int r_entry;
+    new_image(S0, 8);
+    gx_csr_spread_first = 900;
+    junk = (S0 + 1) % GX_NBANKS;
+    pick_spread(900, SYM_C, GX_SYM_WILD, junk, r_chain, r_entry);
+    set_hdr(S0, 1, 0, 0, 0, 0, 0);
+    add_trans(S0, SYM_A, GX_PKEY_NONE, tgt(r_chain, 0), 0);
+    add_trans(S0, SYM_D, GX_PKEY_NONE, tgt(r_entry, 0), 0);
+    set_hdr(r_chain, 0, 1, 0, 0, 0, 0);
+    add_trans(r_chain, GX_SYM_WILD, 5, tgt(5, 0), 0, (r_chain + 2) % GX_NBANKS);
+    fill_chain(junk, bucket_of(r_chain, SYM_C), GX_CHAIN_LIMIT, 1);
+    set_hdr(r_entry, 0, 1, 0, 0, 0, 0);
+    add_trans(r_entry, SYM_C, GX_PKEY_NONE, tgt(6, 0), 0, (r_entry + 1) % GX_NBANKS);
+    add_trans(r_entry, GX_SYM_WILD, 5, tgt(7, 0), 0, (r_entry + 1) % GX_NBANKS);
+    ev_start(SYM_A, 0);
+    ev_start(SYM_C, 1);
+    ev_end();
+    ev_doc_end();
+    ev_start(SYM_A, 0);
+    ev_start(SYM_C, 1, '{5});
+    ev_end();
+    ev_doc_end();
+    ev_start(SYM_D, 0);
+    ev_start(SYM_C, 1);
+    ev_end();
+    ev_doc_end();
+    ev_start(SYM_D, 0);
+    ev_start(SYM_C, 1, '{5});
+    ev_end();
+    ev_doc_end();
+  endtask
+
+  // Steps of many spread states with every header kind, half of them in one lane, with
+  // entries that the headers allow and exclude over the banks, and siblings back to back. The
+  // one lane of the small build reads both banks for each spread state, so it takes fewer.
+  localparam int SPREAD_MANY = GX_LANES > 1 ? 64 : 16;
+  task automatic case_spread_many();
+    int spread[$];
+    int preds[$];
+    int half = SPREAD_MANY / 2;
+    new_image(S0, 8);
+    gx_csr_spread_first = 1000;
+    for (int k = 0; k < half; k++) spread.push_back(1001 + GX_NBANKS * k);
+    for (int k = 0; k < half; k++) spread.push_back(1300 + k);
+    set_hdr(S0, 1, 0, 0, 0, 0, 0);
+    for (int p = 0; p < half; p++) begin
+      add_trans(S0, SYM_A, p, tgt(spread[2*p], 0), tgt(spread[2*p+1], 0));
+      preds.push_back(p);
+    end
+    add_trans(S0, SYM_C, GX_PKEY_NONE, tgt(spread[2], 0), tgt(spread[3], 0));
+    add_trans(S0, SYM_C, 1, tgt(spread[half+2], 0), tgt(spread[half+3], 0));
+    add_trans(S0, SYM_C, 2, tgt(spread[9], 0), tgt(spread[12], 0));
+    foreach (spread[k]) begin
+      int s = spread[k];
+      set_hdr(s, k % 4 == 1 || k % 4 == 3, k % 8 == 2 || k % 8 == 3, 0, 0, 0, 0);
+      add_trans(s, SYM_B, GX_PKEY_NONE, tgt(k % 8, 1), tgt(1600 + k, 0), (s + k) % GX_NBANKS);
+      add_trans(s, GX_SYM_WILD, 5, tgt((k + 3) % 8, 1), 0, (s + k + 3) % GX_NBANKS);
+      set_hdr(1600 + k, 1, 0, 0, 0, 0, 0);
+    end
+    for (int d = 0; d < 3; d++) begin
+      ev_start(SYM_A, 0, preds);
+      ev_start(SYM_B, d == 2);
+      if (d != 2) begin
+        ev_start(SYM_D, 1);
+        ev_end();
+      end
+      ev_start(SYM_B, 1);
+      ev_start(SYM_D, 1);
+      ev_end();
+      ev_doc_end();
+    end
+    ev_start(SYM_C, 0, '{1, 2});
+    ev_start(GX_SYM_UNKNOWN, 1, '{5});
+    ev_start(SYM_B, 1, '{5});
+    ev_start(GX_SYM_UNKNOWN, 1);
+    ev_end();
+    ev_doc_end();
+  endtask
+
   task automatic table_readback();
     logic [GX_TBL_DATA_W-1:0] data;
     logic [GX_TBL_DATA_W-1:0] back;
@@ -1744,6 +1892,12 @@ module tb_gx_nfa;
     run_case("parent set of 512 states feeding a streaming child");
     case_spread();
     run_case("spread state with 32 predicated keys over the banks");
+    case_spread_named();
+    run_case("spread state whose header allows named keys only");
+    case_spread_wild();
+    run_case("spread state whose header allows the wildcard key only");
+    case_spread_many();
+    run_case("steps of many spread states of every header kind");
     case_stream_late_child();
     run_case("first child launched as its parent's capture loses a word");
     $display("case streaming coverage: %0d streamed launches, %0d of them as the capture lost a word, %0d fallbacks to the stack, %0d duplicates cancelled in the lanes",
