@@ -285,3 +285,15 @@ odd depths and widths. The one-read one-write shapes favour a few addresses,
 so same-cycle reads and writes of one address occur about a hundred times a
 run. Run the simulator from the repository root with the file list
 ``dv/unit/ram/ram.f`` and top ``tb_ram``.
+
+The bound checker ``gx_ram_chk`` sits in every instance of both wrappers and
+acts on the ten memories that the table bus writes (the name hash banks, the
+name store, the predicate hash banks and values, the NFA headers and
+transition banks, the accept map and the query list), whose contents must
+survive a reset. It fails when a write is set up, or the address or write data
+of a set-up write changes, at a time that is not a rising clock edge. In
+zero-delay simulation that is how an asynchronous reset shows that reaches a
+memory's address, data or select. A reset may only withdraw the write. The
+other memories are scratch space that every reset abandons, so the checker
+leaves them alone. The register unit test asserts ``rst_n`` half a period
+before the edge at which a table write reaches a stand-in of the query list.

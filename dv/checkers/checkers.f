@@ -9,3 +9,4 @@ dv/checkers/gx_res_chk.sv
 dv/checkers/gx_stk_chk.sv
 dv/checkers/gx_sym_chk.sv
 dv/checkers/gx_xpf_chk.sv
+dv/checkers/gx_ram_chk.sv

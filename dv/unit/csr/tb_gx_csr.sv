@@ -197,6 +197,21 @@ module tb_gx_csr;
       .gx_nfa_table_fault (table_fault)
   );
 
+  // Query list of the result unit, the memory that a table write reaches
+  logic [31:0] query_rdata;
+  gx_ram_1rw #(
+      .DEPTH(64),
+      .WIDTH(32),
+      .AW   (6)
+  ) u_query_list (
+      .clk  (clk),
+      .req  (tbl_req && tbl_sel == 4'd11),
+      .we   (tbl_we),
+      .addr (tbl_addr[5:0]),
+      .wdata(tbl_wdata[31:0]),
+      .rdata(query_rdata)
+  );
+
   // Protocol checker on the slave ports
   gx_axil_chk u_gx_axil_chk (
       .clk    (clk),
@@ -1050,6 +1065,40 @@ module tb_gx_csr;
     check_counters("counter after a second reset");
   endtask
 
+  // Reset half a period before the edge at which a table write reaches its memory. The
+  // bound RAM checker fails if the reset moves the memory's address, data or select.
+  task automatic test_reset_in_write();
+    logic [511:0] value = random_entry();
+    $display("csr: reset in the cycle of a table write");
+    wait_drained("before a table write");
+    stage_write(value, "stage before the write");
+    wr(A_TBL_SEL, 32'd11, OKAY, "select the query list");
+    wr(A_TBL_ADDR, 32'd37, OKAY, "address");
+    stub_min_latency = 15;
+    stub_max_latency = 20;
+    awaddr  = A_TBL_CMD;
+    awvalid = 1'b1;
+    wdata   = 32'd1;
+    wvalid  = 1'b1;
+    while (!(awready && wready)) @(negedge clk);
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    while (tbl_req !== 1'b1) @(negedge clk);
+    check(u_query_list.req === 1'b1 && u_query_list.we === 1'b1, "write reaches the memory");
+    reset_dut();
+    stub_min_latency = 0;
+    stub_max_latency = 4;
+    check(tbl_req === 1'b0 && tbl_sel === 4'd11 && tbl_addr === 16'd37 && tbl_wdata === value,
+          "reset clears the request and keeps the select, address and entry");
+    cycles(5);
+    stk_ready = 1'b1;
+    res_ready = 1'b1;
+    rd(A_TBL_SEL, 32'd11, "TBL_SEL kept through reset");
+    rd(A_TBL_ADDR, 32'd37, "TBL_ADDR kept through reset");
+    stage_check(value, "TBL_DATA kept through reset");
+  endtask
+
   initial begin
     $display("csr: %s build", SMALL ? "small" : "large");
     test_reset_and_sweep();
@@ -1065,6 +1114,7 @@ module tb_gx_csr;
     test_write_first();
     rd(A_CNT_REJECTED, model_get(A_CNT_REJECTED), "CNT_REJECTED at the end");
     test_reset_mid_access();
+    test_reset_in_write();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("csr: %0d checks failed", failed);
     $finish;
