@@ -80,7 +80,15 @@ synthesis, so it is laid out unit by unit, as the flow does for a block past
 
 The run synthesizes the top, runs the top-level smoke test on its netlist
 from unknown state, checks that every control output is known on every clock
-edge after reset, and then lays out each block. A block passes when every
+edge after reset, and then lays out each block. It also lists, with
+``syn/reset_reach.py``, the registers with asynchronous reset that reach a
+memory macro's address or write data pins through logic alone, and those that
+reach its enable pins. The run fails when a table register (a name holding
+``tbl`` or ``_lt_``) reaches an address or data pin, or when one that carries a
+table select, address or entry reaches an enable pin, because a reset in the
+cycle of a table write must change only the write enable. You can run the
+script on any flat netlist, for example
+``python3 syn/reset_reach.py build/pnr/small/gx_xpf/gx_xpf.v``. A block passes when every
 net is routed, the router reports no DRC violation, setup slack at the slow
 corner (WC) and hold slack at the fast corner (BC) are not negative, every
 port has a minimum and a maximum delay, and the equivalence check of the

@@ -144,6 +144,20 @@ def check_delays(sdc, netlist):
     return [f"{len(missing)} of {len(bits)} port bits lack a minimum or maximum delay, such as {missing[:3]}"] if missing else []
 
 
+def reset_reach(work, args):
+    """List the reset registers at the memory inputs of the synthesized top"""
+    say("gx_xpf: reset registers at the memory address, data and select pins")
+    log = f"{work}/gx_xpf.reset_reach.log"
+    code = run([sys.executable, os.path.join(ROOT, "syn", "reset_reach.py"), f"{work}/gx_xpf/gx_xpf.v"],
+               log, args.timeout)
+    if code == 0:
+        return []
+    if code == 1:
+        return [f"a table register with asynchronous reset reaches a memory's address, data or select, "
+                f"log {log}"]
+    return [f"the reset reach check ended with {code}, log {log}"]
+
+
 def netlist_test(build, work, args):
     """Run the smoke test on the synthesized top from unknown state"""
     cells = os.path.join(os.environ["FLOW_HOME"], "platforms", "asap7", "verilog", "stdcell")
@@ -191,7 +205,9 @@ def main():
         sys.exit(f"pnr: FAIL {failures[0]}")
     pool = ThreadPoolExecutor(max_workers=1)
     smoke_run = pool.submit(netlist_test, args.build, work, args) if not args.stop_after else None
-    failures = []
+    failures = [("gx_xpf", f) for f in reset_reach(work, args)]
+    for _, failure in failures:
+        say(f"gx_xpf: FAIL {failure}")
     blocks = ["gx_xpf"]
     if args.split_above and cells > args.split_above:
         say(f"gx_xpf has {cells} cells, over {args.split_above}, so it is laid out unit by unit")
