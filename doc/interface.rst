@@ -466,11 +466,13 @@ writes to an unused or read-only address are ignored. Both answer OKAY.
    * - 0x080
      - ``TBL_SEL``
      - RW
-     - Table select (bits 3:0)
+     - Table select (bits 3:0). Reset leaves it unchanged, and after
+       power-up it is unknown until written
    * - 0x084
      - ``TBL_ADDR``
      - RW
-     - Entry address (bits 15:0)
+     - Entry address (bits 15:0). Reset leaves it unchanged, and after
+       power-up it is unknown until written
    * - 0x088
      - ``TBL_CMD``
      - WO
@@ -479,7 +481,8 @@ writes to an unused or read-only address are ignored. Both answer OKAY.
      - ``TBL_DATA0`` to ``TBL_DATA15``
      - RW
      - The 512-bit entry stage. Bit ``i`` of an entry is bit ``i mod 32`` of
-       ``TBL_DATA[i / 32]``
+       ``TBL_DATA[i / 32]``. Reset leaves it unchanged, and after power-up it
+       is unknown until written
    * - 0x100
      - ``CNT_DOCS``
      - RW

@@ -401,11 +401,11 @@ module gx_csr (
   end
 
   // Write the table select and address
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gx_csr_tbl_sel_q  <= 4'd0;
-      gx_csr_tbl_addr_q <= {GX_TBL_ADDR_W{1'b0}};
-    end else if (gx_csr_wr_go) begin
+  //
+  // These and the entry stage take no reset, because they reach the table memories and a
+  // reset in the cycle of a table write must change only the write enable.
+  always @(posedge clk) begin
+    if (gx_csr_wr_go) begin
       if (gx_csr_wr_sel) gx_csr_tbl_sel_q <= gx_csr_wdata_q[3:0];
       if (gx_csr_wr_addr) gx_csr_tbl_addr_q <= gx_csr_wdata_q[GX_TBL_ADDR_W-1:0];
     end
@@ -421,10 +421,8 @@ module gx_csr (
       wire gx_csr_stage_read = gx_csr_tbl_ack && !gx_csr_tbl_we_q;
       wire gx_csr_stage_write = gx_csr_wr_go && gx_csr_wr_data &&
           gx_csr_wr_data_word == GX_CSR_WORD;
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          gx_csr_tbl_data_q[GX_CSR_DATA_W*stage_word+:GX_CSR_DATA_W] <= {GX_CSR_DATA_W{1'b0}};
-        end else if (gx_csr_stage_read || gx_csr_stage_write) begin
+      always @(posedge clk) begin
+        if (gx_csr_stage_read || gx_csr_stage_write) begin
           gx_csr_tbl_data_q[GX_CSR_DATA_W*stage_word+:GX_CSR_DATA_W] <= gx_csr_stage_read ?
               gx_csr_tbl_rdata[GX_CSR_DATA_W*stage_word+:GX_CSR_DATA_W] : gx_csr_wdata_q;
         end

@@ -296,7 +296,7 @@ module gx_nfa_lane (
           .clk(clk),
           .req((gx_nfa_lt_here && !gx_nfa_lt_trans) || (gx_nfa_p_hdr && gx_nfa_in_bank == gb[0])),
           .we(gx_nfa_lt_req && gx_nfa_lt_we),
-          .addr(gx_nfa_lt_req ? gx_nfa_lt_row[HA_W-1:0] : gx_nfa_in_state[GX_STATE_W-1:GX_NBANK_W]),
+          .addr(gx_nfa_p_hdr ? gx_nfa_in_state[GX_STATE_W-1:GX_NBANK_W] : gx_nfa_lt_row[HA_W-1:0]),
           .wdata(gx_nfa_lt_wdata[GX_HDR_W-1:0]),
           .rdata(gx_nfa_hdr_rdata[gb])
       );
@@ -308,7 +308,7 @@ module gx_nfa_lane (
           .clk(clk),
           .req((gx_nfa_lt_here && gx_nfa_lt_trans) || (gx_nfa_p_v && gx_nfa_p_bank == gb[0])),
           .we(gx_nfa_lt_req && gx_nfa_lt_we),
-          .addr(gx_nfa_lt_req ? gx_nfa_lt_row[GX_TBKT_W-1:0] : gx_nfa_p_bkt),
+          .addr(gx_nfa_p_v ? gx_nfa_p_bkt : gx_nfa_lt_row[GX_TBKT_W-1:0]),
           .wdata(gx_nfa_lt_wdata),
           .rdata(gx_nfa_bkt_rdata[gb])
       );
@@ -322,7 +322,7 @@ module gx_nfa_lane (
       gx_nfa_lt_trans_s1 <= 1'b0;
       gx_nfa_lt_trans_s2 <= 1'b0;
     end else begin
-      gx_nfa_lt_trans_s1 <= gx_nfa_lt_trans;
+      if (gx_nfa_lt_req) gx_nfa_lt_trans_s1 <= gx_nfa_lt_trans;
       gx_nfa_lt_trans_s2 <= gx_nfa_lt_trans_s1;
     end
   end
@@ -338,7 +338,7 @@ module gx_nfa_lane (
           gx_nfa_lt_bank_s1 <= 1'b0;
           gx_nfa_lt_bank_s2 <= 1'b0;
         end else begin
-          gx_nfa_lt_bank_s1 <= gx_nfa_lt_bank;
+          if (gx_nfa_lt_req) gx_nfa_lt_bank_s1 <= gx_nfa_lt_bank;
           gx_nfa_lt_bank_s2 <= gx_nfa_lt_bank_s1;
         end
       end

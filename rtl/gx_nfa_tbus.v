@@ -61,15 +61,25 @@ module gx_nfa_tbus (
   wire [GX_NBANK_W-1:0] gx_nfa_tb_lane = gx_nfa_tb_bank & BANK_LANE_MASK;
   // A lane of the large build owns one bank, and the small build's lane two
   wire gx_nfa_tb_lbank = (BANKS == 2) ? gx_nfa_tb_bank[LANE_W%GX_NBANK_W] : 1'b0;
+  wire gx_nfa_tb_take = gx_nfa_tb_state_q == TB_IDLE && gx_csr_tbl_req && gx_nfa_tb_mine;
+
+  // Hold the kind, lane, bank and row through reset, because they reach the lane RAMs and a
+  // reset in the cycle of a table write must change only the write enable
+  always @(posedge clk) begin
+    if (gx_nfa_tb_take) begin
+      gx_nfa_lt_trans <= gx_nfa_tb_trans;
+      gx_nfa_lt_lane  <= gx_nfa_tb_lane;
+      gx_nfa_lt_bank  <= gx_nfa_tb_lbank;
+      gx_nfa_lt_row   <= gx_nfa_tb_row;
+    end
+  end
+
+  // Step the request and its answer
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gx_nfa_tb_state_q <= TB_IDLE;
       gx_nfa_lt_req <= 1'b0;
       gx_nfa_lt_we <= 1'b0;
-      gx_nfa_lt_trans <= 1'b0;
-      gx_nfa_lt_lane <= {GX_NBANK_W{1'b0}};
-      gx_nfa_lt_bank <= 1'b0;
-      gx_nfa_lt_row <= {GX_TBL_ADDR_W{1'b0}};
       gx_nfa_tbl_ack <= 1'b0;
       gx_nfa_tbl_rdata <= {GX_TBL_DATA_W{1'b0}};
     end else begin
@@ -78,14 +88,10 @@ module gx_nfa_tbus (
       gx_nfa_tbl_rdata <= {GX_TBL_DATA_W{1'b0}};
       case (gx_nfa_tb_state_q)
         TB_IDLE: begin
-          if (gx_csr_tbl_req && gx_nfa_tb_mine) begin
+          if (gx_nfa_tb_take) begin
             gx_nfa_tb_state_q <= TB_ISSUE;
             gx_nfa_lt_req <= 1'b1;
             gx_nfa_lt_we <= gx_csr_tbl_we;
-            gx_nfa_lt_trans <= gx_nfa_tb_trans;
-            gx_nfa_lt_lane <= gx_nfa_tb_lane;
-            gx_nfa_lt_bank <= gx_nfa_tb_lbank;
-            gx_nfa_lt_row <= gx_nfa_tb_row;
           end
         end
         TB_ISSUE: gx_nfa_tb_state_q <= TB_WAIT1;

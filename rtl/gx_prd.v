@@ -646,6 +646,9 @@ module gx_prd (
   assign gx_prd_te_code = gx_prd_te_code_q;
 
   // Memories
+  //
+  // The datapath reads, never the table request, steer the addresses, so that a reset in the
+  // cycle of a table write changes only the enables.
 
   wire gx_prd_tbl_write = gx_prd_tbl_go && gx_csr_tbl_we;
 
@@ -657,7 +660,7 @@ module gx_prd (
       .clk  (clk),
       .req  ((gx_prd_tbl_go && gx_csr_tbl_sel == GX_TBL_PRED_HASH0) || gx_prd_iss_probe),
       .we   (gx_prd_tbl_write),
-      .addr (gx_prd_tbl_go ? gx_csr_tbl_addr[GX_PBKT_W-1:0] : gx_prd_iss_bucket[GX_PBKT_W-1:0]),
+      .addr (gx_prd_iss_probe ? gx_prd_iss_bucket[GX_PBKT_W-1:0] : gx_csr_tbl_addr[GX_PBKT_W-1:0]),
       .wdata(gx_csr_tbl_wdata[GX_PBUCKET_W-1:0]),
       .rdata(gx_prd_hash0_rdata)
   );
@@ -670,8 +673,8 @@ module gx_prd (
       .clk(clk),
       .req((gx_prd_tbl_go && gx_csr_tbl_sel == GX_TBL_PRED_HASH1) || gx_prd_iss_probe),
       .we(gx_prd_tbl_write),
-      .addr (gx_prd_tbl_go ? gx_csr_tbl_addr[GX_PBKT_W-1:0] :
-             gx_prd_iss_bucket[2*GX_PBKT_W-1:GX_PBKT_W]),
+      .addr (gx_prd_iss_probe ? gx_prd_iss_bucket[2*GX_PBKT_W-1:GX_PBKT_W] :
+             gx_csr_tbl_addr[GX_PBKT_W-1:0]),
       .wdata(gx_csr_tbl_wdata[GX_PBUCKET_W-1:0]),
       .rdata(gx_prd_hash1_rdata)
   );
@@ -684,7 +687,7 @@ module gx_prd (
       .clk  (clk),
       .req  ((gx_prd_tbl_go && gx_csr_tbl_sel == GX_TBL_PRED_VALUE) || gx_prd_seq_read),
       .we   (gx_prd_tbl_write),
-      .addr (gx_prd_tbl_go ? gx_csr_tbl_addr[GX_PRED_W-1:0] : gx_prd_seq_pred),
+      .addr (gx_prd_seq_read ? gx_prd_seq_pred : gx_csr_tbl_addr[GX_PRED_W-1:0]),
       .wdata(gx_csr_tbl_wdata[GX_PVAL_W-1:0]),
       .rdata(gx_prd_value_rdata)
   );

@@ -293,10 +293,13 @@ module gx_res (
   assign gx_res_ae_take = gx_nfa_ae_valid && gx_res_ae_ready;
 
   // Read the accept map entry of an accepting state
+  //
+  // The datapath read, never the table request, steers the address, so that a reset in the
+  // cycle of a table write changes only the enables.
   assign gx_res_am_req = gx_res_tbl_am_go || (gx_res_ae_take && (gx_nfa_ae_kind == GX_AE_ACCEPT));
   assign gx_res_am_we = gx_res_tbl_am_go && gx_csr_tbl_we;
-  assign gx_res_am_addr = gx_res_tbl_am_go ? gx_csr_tbl_addr[STATE_W-1:0] :
-      gx_nfa_ae_state[STATE_W-1:0];
+  assign gx_res_am_addr = (gx_res_ae_take && (gx_nfa_ae_kind == GX_AE_ACCEPT)) ?
+      gx_nfa_ae_state[STATE_W-1:0] : gx_csr_tbl_addr[STATE_W-1:0];
 
   gx_ram_1rw #(
       .DEPTH(STATES),
@@ -426,8 +429,8 @@ module gx_res (
   // Read the query list item
   assign gx_res_ql_req = gx_res_tbl_ql_go || gx_res_iss_item;
   assign gx_res_ql_we = gx_res_tbl_ql_go && gx_csr_tbl_we;
-  assign gx_res_ql_addr = gx_res_tbl_ql_go ? gx_csr_tbl_addr[ITEM_W-1:0] :
-      (gx_res_iss_first ? gx_res_head_first : gx_res_iss_addr_q);
+  assign gx_res_ql_addr = gx_res_iss_item ?
+      (gx_res_iss_first ? gx_res_head_first : gx_res_iss_addr_q) : gx_csr_tbl_addr[ITEM_W-1:0];
 
   gx_ram_1rw #(
       .DEPTH(ITEMS),

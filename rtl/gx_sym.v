@@ -112,6 +112,7 @@ module gx_sym (
   // Table access state
   reg [1:0] gx_sym_tbl_pipe_q;
   reg gx_sym_tbl_hold_q;
+  reg gx_sym_tbl_own_q;
 
   wire gx_sym_tok_fire;
   wire gx_sym_in_isname_ev;
@@ -365,7 +366,14 @@ module gx_sym (
   assign gx_sym_tbl_mine = gx_csr_tbl_req && (gx_csr_tbl_sel == GX_TBL_NAME_HASH0 ||
       gx_csr_tbl_sel == GX_TBL_NAME_HASH1 || gx_csr_tbl_sel == GX_TBL_NAME_STORE);
   assign gx_sym_tbl_busy = (gx_sym_tbl_pipe_q != 2'b00) || gx_sym_tbl_hold_q;
-  assign gx_sym_tbl_go = gx_sym_tbl_mine && !gx_sym_tbl_busy && gx_sym_idle;
+  assign gx_sym_tbl_go = gx_sym_tbl_mine && gx_sym_tbl_own_q && !gx_sym_tbl_busy && gx_sym_idle;
+
+  // Copy the request into a flop without reset, which keeps the store's collector off the
+  // store address. An access waits one cycle for it, so that a reset in the cycle of a table
+  // write changes only the enables.
+  always @(posedge clk) begin
+    gx_sym_tbl_own_q <= gx_sym_tbl_mine;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -405,6 +413,7 @@ module gx_sym (
       .gx_sym_ring_wdata (gx_sym_asm_join[63:0]),
       .gx_sym_ring_freed (gx_sym_ring_freed),
       .gx_sym_tbl_go     (gx_sym_tbl_go),
+      .gx_sym_tbl_own    (gx_sym_tbl_own_q),
       .gx_csr_tbl_we     (gx_csr_tbl_we),
       .gx_csr_tbl_sel    (gx_csr_tbl_sel),
       .gx_csr_tbl_addr   (gx_csr_tbl_addr[GX_SYM_TBL_AW-1:0]),

@@ -23,6 +23,7 @@ module gx_sym_lookup (
     gx_sym_ring_wdata,
     gx_sym_ring_freed,
     gx_sym_tbl_go,
+    gx_sym_tbl_own,
     gx_csr_tbl_we,
     gx_csr_tbl_sel,
     gx_csr_tbl_addr,
@@ -131,6 +132,7 @@ module gx_sym_lookup (
   input wire [63:0] gx_sym_ring_wdata;
   output wire [GX_SYM_RING_AW:0] gx_sym_ring_freed;
   input wire gx_sym_tbl_go;
+  input wire gx_sym_tbl_own;
   input wire gx_csr_tbl_we;
   input wire [3:0] gx_csr_tbl_sel;
   input wire [GX_SYM_TBL_AW-1:0] gx_csr_tbl_addr;
@@ -220,6 +222,7 @@ module gx_sym_lookup (
   wire gx_sym_tbl_hash0;
   wire gx_sym_tbl_hash1;
   wire gx_sym_tbl_store;
+  wire gx_sym_tbl_keep;
   wire [GX_NBUCKET_W-1:0] gx_sym_hash0_rdata;
   wire [GX_NBUCKET_W-1:0] gx_sym_hash1_rdata;
   wire [2*GX_NBUCKET_W-1:0] gx_sym_hash_pair;
@@ -316,6 +319,9 @@ module gx_sym_lookup (
   assign gx_sym_bucket1 = gx_sym_dq_crc[2*GX_NHBKT_W-1:GX_NHBKT_W];
 
   // Share the memory ports with the table bus
+  //
+  // The datapath reads, never the table request, steer the addresses, so that a reset in the
+  // cycle of a table write changes only the enables.
   assign gx_sym_tbl_hash0 = gx_sym_tbl_go && (gx_csr_tbl_sel == GX_TBL_NAME_HASH0);
   assign gx_sym_tbl_hash1 = gx_sym_tbl_go && (gx_csr_tbl_sel == GX_TBL_NAME_HASH1);
   assign gx_sym_tbl_store = gx_sym_tbl_go && (gx_csr_tbl_sel == GX_TBL_NAME_STORE);
@@ -330,7 +336,7 @@ module gx_sym_lookup (
       .clk  (clk),
       .req  (gx_sym_hash0_req),
       .we   (gx_sym_tbl_hash0 && gx_csr_tbl_we),
-      .addr (gx_sym_tbl_hash0 ? gx_csr_tbl_addr[GX_NHBKT_W-1:0] : gx_sym_bucket0),
+      .addr (gx_sym_probe_read ? gx_sym_bucket0 : gx_csr_tbl_addr[GX_NHBKT_W-1:0]),
       .wdata(gx_csr_tbl_wdata[GX_NBUCKET_W-1:0]),
       .rdata(gx_sym_hash0_rdata)
   );
@@ -343,7 +349,7 @@ module gx_sym_lookup (
       .clk  (clk),
       .req  (gx_sym_hash1_req),
       .we   (gx_sym_tbl_hash1 && gx_csr_tbl_we),
-      .addr (gx_sym_tbl_hash1 ? gx_csr_tbl_addr[GX_NHBKT_W-1:0] : gx_sym_bucket1),
+      .addr (gx_sym_probe_read ? gx_sym_bucket1 : gx_csr_tbl_addr[GX_NHBKT_W-1:0]),
       .wdata(gx_csr_tbl_wdata[GX_NBUCKET_W-1:0]),
       .rdata(gx_sym_hash1_rdata)
   );
@@ -468,14 +474,15 @@ module gx_sym_lookup (
       ((gx_sym_bypass && gx_sym_dq_isname && gx_sym_dq_nw != {GX_SYM_NW_W{1'b0}}) ?
       {1'b0, gx_sym_dq_nw - 1'b1} : {(GX_SYM_RING_AW + 1) {1'b0}});
 
-  // Read the store for the table, the walk and the collector, in that order
+  // Read the store for the walk, the table and the collector, in that order. The table
+  // access comes only while the walk is idle, and keeps the collector off for its whole run.
+  assign gx_sym_tbl_keep = gx_sym_tbl_own && (gx_csr_tbl_sel == GX_TBL_NAME_STORE);
   assign gx_sym_walk_read = gx_sym_walk_fire && gx_sym_walk_has;
-  assign gx_sym_front_grant = gx_sym_front_req && !gx_sym_tbl_store && !gx_sym_walk_read;
+  assign gx_sym_front_grant = gx_sym_front_req && !gx_sym_tbl_keep && !gx_sym_walk_read;
   assign gx_sym_store_req = gx_sym_tbl_store || gx_sym_walk_read || gx_sym_front_grant;
-  assign gx_sym_store_raddr = gx_sym_tbl_store ? gx_csr_tbl_addr[GX_NSTORE_W-1:0] :
-      (gx_sym_walk_read ?
+  assign gx_sym_store_raddr = gx_sym_walk_read ?
       gx_sym_walk_ptr + {{(GX_NSTORE_W - GX_SYM_NW_W + 1) {1'b0}}, gx_sym_walk_word_q} :
-      gx_sym_front_addr);
+      (gx_sym_front_grant ? gx_sym_front_addr : gx_csr_tbl_addr[GX_NSTORE_W-1:0]);
 
   // Read the first ring word of every looked-up name, which the tag stack keeps
   assign gx_sym_ring_re = gx_sym_walk_fire && !gx_sym_walk_last && (gx_sym_walk_has ||

@@ -77,20 +77,26 @@ registers come from the build's include file.
      - ``GX_STATES``, so that no state is spread
      - ``GX_STATE_W`` : 0
    * - ``TBL_SEL``
-     - 0
+     - None, unknown after power-up
      - 3:0
    * - ``TBL_ADDR``
-     - 0
+     - None, unknown after power-up
      - 15:0
    * - ``TBL_DATA0`` to ``TBL_DATA15``
-     - 0
+     - None, unknown after power-up
      - 31:0
    * - Counters
      - 0
      - 31:0
 
 Note that the image registers are reset with the rest of the control state,
-so that no unknown value reaches the datapath. The interface specification
+so that no unknown value reaches the datapath. The table select, address and
+stage have no reset, because they drive the memories' address and data, and a
+reset that falls in the cycle of a table write must change only the write
+enable. Their unknown value after power-up reaches only the memory inputs,
+which the request (reset) gates, and the register reads. A command taken
+before ``TBL_SEL`` and ``TBL_ADDR`` were written after power-up is checked
+against unknown values, so software writes them first. The interface specification
 only promises that they hold unknown values after power-up, but you must
 write ``START_STATE``, ``ACCEPT_COUNT`` and ``SPREAD_FIRST`` again after every
 reset, not only

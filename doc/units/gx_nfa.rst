@@ -297,7 +297,9 @@ Hazards
   operation. The collector defers the second to a later cycle, where the
   in-flight compare of ``gx_stk`` catches it.
 * Table accesses come only while the block is drained, so the RAM ports are
-  muxed between the table bus and the lanes without arbitration.
+  muxed between the table bus and the lanes without arbitration. The lane's
+  own read steers the address mux, so that a reset in the cycle of a table
+  write changes only the write enable.
 
 Memories
 --------
@@ -339,7 +341,7 @@ The unit answers selects 6 and 8. The header of state ``s`` (select 6,
 address ``s``) sits in bank ``s mod GX_NBANKS`` at row ``s / GX_NBANKS``, and
 transition bucket ``h`` of bank ``b`` (select 8, address ``b * GX_TBKT + h``)
 at row ``h`` of that bank. A request is registered with its lane, bank and
-row and starts one RAM access in the next cycle, and ``ack`` is raised for
+row, which have no reset, and starts one RAM access in the next cycle, and ``ack`` is raised for
 one cycle four cycles after the request was first seen, with the entry
 zero-extended in ``rdata``. The request line is not sampled again before the
 cycle after ``ack``. Other selects get no ack and zero data, and ``gx_csr``

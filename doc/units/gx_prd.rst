@@ -152,7 +152,8 @@ Table bus
 Selects 3 (``PRED_HASH0``), 4 (``PRED_HASH1``) and 5 (``PRED_VALUE``) are
 served. A request to one of them holds ``gx_prd_tok_ready`` low and is started
 once the datapath is empty and no document is open. The access takes the
-memory port through a plain mux, and ``gx_prd_tbl_ack`` pulses three cycles
+memory port through a plain mux, steered by the datapath's own read so that a
+reset changes only the enables, and ``gx_prd_tbl_ack`` pulses three cycles
 after the start, with the entry zero-extended on ``gx_prd_tbl_rdata``. Other
 selects get no acknowledgement, and ``gx_prd_tbl_rdata`` is zero whenever ack
 is low. Note that a request raised in the middle of a document would wait

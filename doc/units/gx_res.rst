@@ -165,7 +165,9 @@ Table access
 
 A request on select 10 or 11 is served only from the idle state. The memory
 port is taken from the datapath for that one cycle, which is safe because
-the control unit raises requests only while the block is drained. A write
+the control unit raises requests only while the block is drained. The
+datapath's read, not the request, steers the address mux, so that a reset in
+the cycle of a write changes only the enables. A write
 stores the entry's low bits. A read returns the entry zero-extended with
 ``gx_res_tbl_ack``, three cycles after the request. Other selects get no
 answer.

@@ -167,7 +167,9 @@ element's entry is available.
 
 While armed on a known name, the collector reads the name store words 1 to
 ``ceil(L / 8) - 1`` of the open element into a four-word buffer, at the lowest
-priority of the store port (table bus, then walker, then collector). Word 0
+priority of the store port (walker, then table bus, then collector). A table
+access comes only while the walker is idle, and the collector is held off for
+as long as a store request is pending. Word 0
 comes from the entry. Each word of a name that the collector finishes is
 compared with the matching store word, and a word read in the same cycle is
 taken straight from the read data. The tail is compared under the mask of
@@ -260,8 +262,10 @@ Table bus
 
 ``gx_sym`` owns selects 0 (``NAME_HASH0``), 1 (``NAME_HASH1``) and 2
 (``NAME_STORE``). While a request for one of them is pending, the input is
-held off. Once the datapath is idle, the request takes the memory port for one
-cycle and ``gx_sym_tbl_ack`` pulses two cycles later, with a read's entry
+held off. A copy of the request in a flop without reset selects the store's
+address, so the access waits one cycle for it. Once the datapath is idle, the
+request takes the memory port for one cycle and ``gx_sym_tbl_ack`` pulses two
+cycles later, with a read's entry
 zero-extended on ``gx_sym_tbl_rdata``. A write stores bits ``width - 1 : 0``
 of ``gx_csr_tbl_wdata``. One cycle after the ack is always idle, in case the
 request is still high. Other selects get no ack, and the read data is zero

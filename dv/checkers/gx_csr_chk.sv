@@ -140,6 +140,16 @@ module gx_csr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) gx_csr_tbl_req |-> gx_csr_tbl_sel <= 4'd11)
   else $error("gx_csr_chk: table request with a bad select");
 
+  // The select, address and stage have no reset, so a command must not take them unknown
+  csr_req_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({gx_csr_tbl_req, gx_csr_tbl_we}))
+  else $error("gx_csr_chk: table request or write enable unknown");
+
+  csr_req_target_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gx_csr_tbl_req |-> !$isunknown({gx_csr_tbl_sel, gx_csr_tbl_addr}))
+  else $error("gx_csr_chk: table request with an unknown select or address");
+
   csr_ack_with_req :
   assert property (@(posedge clk) disable iff (!rst_n) any_ack |-> gx_csr_tbl_req)
   else $error("gx_csr_chk: table ack without a request");

@@ -603,9 +603,6 @@ module tb_gx_csr;
     check(doc_limit === 25'h100_0000 && start_state === '0 && accept_count === '0 &&
           spread_first === (STATE_W + 1)'(STATES), "image ports after reset");
     check(accepting === 1'b0 && tbl_req === 1'b0, "control ports after reset");
-    rd(A_TBL_SEL, 0, "TBL_SEL");
-    rd(A_TBL_ADDR, 0, "TBL_ADDR");
-    stage_check('0, "TBL_DATA after reset");
     check_counters("counter after reset");
     foreach (unused[i]) rd(unused[i], 0, "unused address");
   endtask
