@@ -44,10 +44,11 @@ def split_terms(expression):
 
 
 def parse(path):
-    """Read a flat netlist into cells and bus widths"""
+    """Read a flat netlist into cells, bus widths and input ports"""
     source = strip_comments(open(path, errors="replace").read())
     buses = {}
     cells = []
+    inputs = []
     for statement in source.split(";"):
         statement = statement.strip()
         if not statement or statement.startswith(("module", "endmodule")):
@@ -60,6 +61,8 @@ def parse(path):
             for name in found.group(3).split(","):
                 if found.group(1) is not None:
                     buses[name.strip()] = (int(found.group(1)), int(found.group(2)))
+                if words[0] == "input":
+                    inputs.append(name.strip())
             continue
         if words[0] == "assign":
             found = re.match(r"assign\s+(.*?)\s*=\s*(.*)$", statement, re.S)
@@ -74,7 +77,7 @@ def parse(path):
         for pin in re.finditer(r"\.(\w+)\s*\(([^()]*)\)", found.group(3)):
             pins[pin.group(1)] = pin.group(2)
         cells.append((found.group(1), found.group(2).lstrip("\\"), pins))
-    return cells, buses
+    return cells, buses, {bit for name in inputs for bit in bits(name, buses)}
 
 
 def bits(expression, buses):
@@ -108,7 +111,7 @@ def main():
     # Read the netlist
     say(f"reading {args.netlist}")
     try:
-        cells, buses = parse(args.netlist)
+        cells, buses, inputs = parse(args.netlist)
     except (OSError, ValueError) as error:
         say(f"FAIL cannot read the netlist: {error}")
         return 2
@@ -140,6 +143,7 @@ def main():
 
     # Collect the reset registers behind a net through combinational cells only
     reach = {}
+    undriven = set()
 
     def reset_bits(start):
         stack = [start]
@@ -150,6 +154,8 @@ def main():
                 continue
             source = driver.get(net)
             if source is None or source[0].startswith("fake"):
+                if source is None and net not in inputs and net != "<constant>":
+                    undriven.add(net)
                 reach[net] = frozenset()
                 stack.pop()
                 continue
@@ -158,14 +164,14 @@ def main():
                 reach[net] = frozenset([instance]) if instance in reset_registers else frozenset()
                 stack.pop()
                 continue
-            inputs = [bit for pin, expression in pins.items() if pin not in OUTPUT_PINS
-                      for bit in bits(expression, buses)]
-            waiting = [bit for bit in inputs if bit not in reach]
+            fanin = [bit for pin, expression in pins.items() if pin not in OUTPUT_PINS
+                     for bit in bits(expression, buses)]
+            waiting = [bit for bit in fanin if bit not in reach]
             if waiting:
                 stack += waiting
                 continue
             found = set()
-            for bit in inputs:
+            for bit in fanin:
                 found |= reach[bit]
             reach[net] = frozenset(found)
             stack.pop()
@@ -184,6 +190,10 @@ def main():
                 for register in reset_bits(net):
                     roles[register_name(register)][role].add(register)
         results[instance] = (kind, roles)
+    if undriven:
+        say(f"FAIL {len(undriven)} nets before the macros have no driver that this script knows, "
+            f"for example {sorted(undriven)[0]}")
+        return 2
 
     # List the macros, those with the same registers together
     groups = defaultdict(list)
