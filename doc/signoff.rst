@@ -122,18 +122,26 @@ synthesis, so it is laid out unit by unit, as the flow does for a block past
 
 The run synthesizes the top, runs the top-level smoke test on its netlist
 from unknown state, checks that every control output is known on every clock
-edge after reset, and then lays out each block. A block passes when every
-net is routed, the router reports no DRC violation, none of the four slack
-figures (setup and hold at the slow corner, WC, and at the fast corner, BC)
-is negative, every port bit but the clock has a minimum and a maximum delay
-in the final constraints, and the equivalence check of the routed netlist
-against the RTL ends equal. A missing report, figure or verdict fails the
-block. The run prints a table with these figures and the minutes each block
-took. ``PNR_UNITS=gx_sym,gx_nfa`` lays out only the units named, and
-``PNR_STOP_AFTER=synthesis`` stops after synthesis of the blocks, which you
-can use to check that a run starts. Such a run ends with exit code 2 and
-``pnr: INCOMPLETE``. The README counts cells after synthesis, and the cells
-that the layout adds are mostly hold buffers.
+edge after reset, and then lays out each block. It also lists, with
+``syn/reset_reach.py``, the registers with asynchronous reset that reach a
+memory macro's address or write data pins through logic alone, and those that
+reach its enable pins. The run fails when a table register (a name holding
+``tbl`` or ``_lt_``) reaches an address or data pin, or when one that carries a
+table select, address or entry reaches an enable pin, because a reset in the
+cycle of a table write must change only the write enable. You can run the
+script on any flat netlist, for example
+``python3 syn/reset_reach.py build/pnr/small/gx_xpf/gx_xpf.v``. A block passes
+when every net is routed, the router reports no DRC violation, none of the
+four slack figures (setup and hold at the slow corner, WC, and at the fast
+corner, BC) is negative, every port bit but the clock has a minimum and a
+maximum delay in the final constraints, and the equivalence check of the
+routed netlist against the RTL ends equal. A missing report, figure or
+verdict fails the block. The run prints a table with these figures and the
+minutes each block took. ``PNR_UNITS=gx_sym,gx_nfa`` lays out only the units
+named, and ``PNR_STOP_AFTER=synthesis`` stops after synthesis of the blocks,
+which you can use to check that a run starts. Such a run ends with exit code
+2 and ``pnr: INCOMPLETE``. The README counts cells after synthesis, and the
+cells that the layout adds are mostly hold buffers.
 
 Equivalence
 -----------
