@@ -489,33 +489,57 @@ Figures on the payment corpus
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make test TEST_ONLY=top_payment`` runs the corpus in both builds with no
-output backpressure and the input always valid. The figures below are from
-that target with ``GX_CREDITS`` at 3, streaming first children and the
-shorter end path.
+output backpressure and the input always valid, once indented (41 bytes a
+start tag) and once compact, with no whitespace between tags (26 bytes a
+start tag). The figures below are from that target with ``GX_CREDITS`` at 3,
+streaming first children and the shorter end path.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Large
-     - Small
+     - Large, indented
+     - Large, compact
+     - Small, indented
+     - Small, compact
      - Target
    * - Throughput, bytes a cycle
      - 2.718
+     - 1.726
      - 0.997
+     - 0.848
      - 2.5 large, 0.9 small
+   * - Cycles a start tag
+     - 15.1
+     - 15.3
+     - 41.3
+     - 30.7
+     -
    * - Result header after the last beat, cycles
      - 24 to 82
+     - 24 to 84
      - 24 to 28
+     - 24 to 29
      - 48
    * - Documents with the header over 48 cycles
      - 3 of 96
+     - 13 of 96
+     - none of 96
      - none of 96
      - none
    * - Steps past parent count plus 16
      - 36 of 12,918, worst by 27 cycles
+     - 19 of 19,299, worst by 4 cycles
      - none of 13,221, worst slack 7 cycles
+     - 17 of 20,979, worst by 1 cycle
      - none
+
+The large build's engine takes a start tag about every 15 cycles in both
+forms, so the throughput follows the bytes a start tag. A compact step of
+66.7 parent states takes 16.0 cycles, about 4 from its launch to the first
+header read, 8 issuing and 7 from the last issue to its close, and
+consecutive steps barely overlap (the step cycles add up to 1.04 times the
+run). The compact form would need 10.6 cycles a start tag.
 
 The late steps of the large build are siblings that issue behind an
 unrelated step of 68 to 81 parent states whose targets still fill the
@@ -607,7 +631,9 @@ changed:
      - 107
      - 37
 
-A start tag of the corpus brings 41 bytes on average, so 2.5 bytes a cycle
+On the compact form four credits give 1.862 bytes a cycle (28 headers over
+48) and five 1.901 (59), and the small build gives 0.884 and 0.898. A start
+tag of the indented corpus brings 41 bytes on average, so 2.5 bytes a cycle
 allows 16.4 cycles a step. Three admitted start tags give the engine about 3
 x 16.4 = 49 cycles of work in flight at the corpus rate, which still keeps it
 busy, and the backlog at the last byte is at most three steps, most of them
