@@ -30,11 +30,10 @@ export TNS_END_PERCENT   = 100
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 
 # Time the reset once placement has buffered it, and repair hold in full
-# after the clock tree. Routing took up to 26 ps of hold slack at the fast
-# corner from paths into the macros' data pins, so repair keeps 30 ps.
+# after the clock tree
 export PRE_CTS_TCL       = $(dir $(DESIGN_CONFIG))reset_delays.tcl
 export POST_CTS_TCL      = $(dir $(DESIGN_CONFIG))hold_repair.tcl
-export HOLD_SLACK_MARGIN = 30
+export HOLD_SLACK_MARGIN = 10
 
 # Report the figures that the layout run checks
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))figures.tcl
