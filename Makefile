@@ -57,6 +57,7 @@ elab:
 # Full-size synthesis and timing of the large build, whole and unit by unit
 SYNTH_BLOCKS := gx_xpf gx_ing gx_lex gx_sym gx_prd gx_nfa gx_stk gx_res gx_csr
 synth:
+	@mkdir -p $(BUILD_DIR)/synth
 	@for block in $(SYNTH_BLOCKS); do \
 	  echo "synth: $$block, large build"; \
 	  $(SYNTH_CMD) large $$block $(BUILD_DIR)/synth > $(BUILD_DIR)/synth_$$block.log 2>&1 || \
