@@ -18,20 +18,8 @@ set_clock_latency $gx_clock_insertion [get_clocks clk]
 # drops a virtual clock's network latency when it propagates every clock.
 create_clock -name clk_outside -period $gx_clock_period
 set_clock_latency -source $gx_clock_insertion [get_clocks clk_outside]
-set_clock_uncertainty 60 [get_clocks {clk clk_outside}]
-
-# Give hold at the memory macros 40 ps more margin. Routing took up to 34 ps
-# of hold slack at the fast corner from paths into their data pins that the
-# repair before routing had met with its margin.
-set gx_macro_clocks {}
-foreach gx_pin [get_pins -of_objects [get_cells -hierarchical -filter "ref_name =~ fake*"]] {
-  if {[get_property $gx_pin direction] eq "input" && [get_property $gx_pin is_clock]} {
-    lappend gx_macro_clocks $gx_pin
-  }
-}
-if {[llength $gx_macro_clocks] > 0} {
-  set_clock_uncertainty -hold 100 $gx_macro_clocks
-}
+set gx_clock_uncertainty 60
+set_clock_uncertainty $gx_clock_uncertainty [get_clocks {clk clk_outside}]
 
 # Split the ports into data and control
 set gx_data_inputs {}

@@ -29,10 +29,11 @@ export TNS_END_PERCENT   = 100
 # second tracks
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 
-# Time the reset once placement has buffered it, and repair hold in full
-# after the clock tree
-export PRE_CTS_TCL       = $(dir $(DESIGN_CONFIG))reset_delays.tcl
+# Time the reset once placement has buffered it, repair hold in full after
+# the clock tree, and give the macros more hold margin until detailed routing
+export PRE_CTS_TCL       = $(dir $(DESIGN_CONFIG))pre_cts.tcl
 export POST_CTS_TCL      = $(dir $(DESIGN_CONFIG))hold_repair.tcl
+export POST_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))post_grt.tcl
 export HOLD_SLACK_MARGIN = 10
 
 # Report the figures that the layout run checks
