@@ -90,11 +90,12 @@ writes the driving cell with the slow corner's library, so at the fast
 corner the inputs are driven by the slow buffer too.
 
 Hold is repaired after the clock tree and again after global routing, each
-time to 10 ps past the constraints (``HOLD_SLACK_MARGIN``). Detailed routing
-took up to 40 ps of hold slack at the fast corner from paths into the memory
-macros' data and address pins, which the estimate of global routing had
-judged met, so the clock pins of the macros carry 40 ps more hold
-uncertainty from the clock tree to the end of global routing
+time to 20 ps past the constraints (``HOLD_SLACK_MARGIN``), because detailed
+routing took up to 16 ps of hold slack from paths that the estimate of global
+routing had judged met. It took up to 40 ps at the fast corner from paths
+into the memory macros' data and address pins, so the clock pins of the
+macros carry 40 ps more hold uncertainty from the clock tree to the end of
+global routing
 (``syn/pnr/pre_cts.tcl`` and ``syn/pnr/post_grt.tcl``). Detailed routing and
 the final figures use the constraints alone.
 

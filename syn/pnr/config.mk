@@ -34,7 +34,7 @@ export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 export PRE_CTS_TCL       = $(dir $(DESIGN_CONFIG))pre_cts.tcl
 export POST_CTS_TCL      = $(dir $(DESIGN_CONFIG))hold_repair.tcl
 export POST_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))post_grt.tcl
-export HOLD_SLACK_MARGIN = 10
+export HOLD_SLACK_MARGIN = 20
 
 # Report the figures that the layout run checks
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))figures.tcl
