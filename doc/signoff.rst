@@ -112,10 +112,8 @@ Synthesis gives two estimates of layout. The first is the worst of the paths
 that its estimate report lists, and the second is its own whole-design
 figure, which times every path with longer wires and less repair and is the
 stricter one. The whole block's worst path runs from a lane's output FIFO
-read pointer through the refill choice to the FIFO's count. A change that
-prepared the count for each refill choice before the take cut that path in
-``gx_nfa`` alone, but the unit's whole-design figure then became 142 ps, on
-the issue stage's hash of the next parent word, so it was not kept.
+read pointer through the refill choice to the FIFO's count, and meets the
+clock with 2 ps to spare in the whole-design figure.
 
 Layout
 ------

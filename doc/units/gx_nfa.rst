@@ -558,41 +558,32 @@ by fan-out, before any repair) to ``gx_nfa_large.paths.rpt`` and its layout
 estimate to ``gx_nfa_large.estimate.rpt``, whose worst path
 ``syn/report_synth.py`` reports.
 
+``make synth`` gives these figures for the unit alone.
+
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Streaming loop, first run
-     - Streaming loop, bound off the take path
+     - Value
    * - Worst slack, layout estimate (``report_synth.py``)
-     - +10 ps
-     - +3 ps
-   * - Miss that synthesis's own note gives for the whole design
-     - 203 ps
-     - 92 ps
-   * - Worst slack, synthesis's own figure
-     - -765 ps
-     - -1,009 ps
-   * - Total negative slack, synthesis's own figure
-     - -2,515,772 ps
-     - -2,103,142 ps
+     - +13.4 ps
+   * - Whole design, synthesis's own note
+     - met with 13 ps to spare
+   * - Worst slack, synthesis's own figure (ideal clock, wires by fan-out,
+       before repair)
+     - -992 ps
    * - Cells, registers
-     - 295,516, 53,765
-     - 295,450, 53,766
+     - 307,653, 55,719
 
-The two estimates disagree. The estimate report's worst paths run from the
-collector's command register through a lane's choice of a refill into the
-offer registers (+3 ps), and from a lane's bucket read data through the
-compare into the output FIFO count (+7 ps). Synthesis's note times the whole
-design with longer wires and less repair, and names the path from a lane's
-FIFO read pointer through the refill choice to the FIFO count, which misses
-by 92 ps in that figure. In the first run its worst path ran from the command
-register into the used-count bound, through the packing of the operation and
-a count of its slots. The bound now counts the take bits a cycle later and
-the close cycle as a full operation, which removed that path. The hash of the
-next parent word is on the issue stage's load path and keeps +10 ps in the
-estimate report. The FIFO read pointer path is the next one to split, for
-example by choosing the refills one cycle ahead from the FIFO's registers.
+Both estimates name the path from a lane's offer FIFO read pointer
+(``gx_nfa_of_rd_q``) through the refill choice to the FIFO's count
+(``gx_nfa_of_count_q``), and the next one runs from the issue stage's parent
+word through the hash of the next word into its bucket register
+(``gx_nfa_is_bkts_q``, +25 ps). The FIFO read pointer path is the next one to
+split, for example by choosing the refills one cycle ahead from the FIFO's
+registers. In the layout of the reduced-size variant (``make pnr
+PNR_BUILD=large_pnr PNR_UNITS=gx_nfa``) the unit meets setup at the slow
+corner by 28.8 ps.
 
 Work credits
 ~~~~~~~~~~~~
