@@ -310,3 +310,60 @@ target.
        case (``loop_after_active_*_large`` in ``top_stress_loop_large``)
        passed before the fix too, because the work credits hold the dropped
        tag upstream until the failure has reached the front
+   * - R27
+     - The large build with queries ``/r/x/c``, ``/r/y``, ``/r/z``,
+       ``//*[@k='1']`` and ``//w``, the state of ``/r`` spread, its header
+       with bit 0 set and bit 1 clear, and the overflow bit set in 64
+       buckets from its wildcard home bucket in another bank, on
+       ``<r><q k='1'/></r>``. Every lane that did not own the spread state
+       probed the wildcard key without its header and walked the chain, so
+       the document ended OVERFLOW TABLE instead of OK [3]. An entry that the
+       header excludes, placed in another bank, was delivered
+     - high
+     - The owner lane sends each spread state's header verdict to the other
+       lanes, which keep it in one queue per owner and probe only the keys
+       that the verdict allows. The bound checker asserts that no excluded
+       key is probed and that the verdict queues never overflow
+     - ``top_spread_header_large`` and ``top_spread_header_small`` (four
+       cases, four packings), and ``nfa_unit_*`` (spread states whose header
+       excludes a key)
+   * - R28
+     - A table write (``TBL_CMD`` of 1) with ``rst_n`` falling a fraction of
+       a period before the clock edge at which the owning unit writes its
+       memory. The reset cleared the table select, address and entry
+       registers while the memory could still see its write enable, so an
+       entry that software never addressed could be written
+     - high
+     - The table select, address and entry registers have no reset, and the
+       memories' address muxes are steered by the datapath's own read, so a
+       reset changes only the enables. An entry being written when ``rst_n``
+       falls must be written again
+     - ``top_reset_table_*`` and ``csr_unit_*`` with the memory checker
+       ``gx_ram_chk``, which fails when a memory's address or data moves
+       between clock edges during a write, and ``syn/reset_reach.py`` in
+       ``make pnr``, which fails when a table register with asynchronous
+       reset reaches a macro's address, data or select pins
+   * - R29
+     - A layout whose hold slack at the slow corner or setup slack at the
+       fast corner is negative
+     - medium
+     - ``make pnr`` fails a block on any negative figure of the four
+     - ``make pnr``, with all four figures in its table
+   * - R30
+     - Port delays given against the ideal clock edge while the inside is
+       timed with the propagated clock after the clock tree, so that each
+       input gained the tree's insertion delay as setup time and lost it in
+       hold, and each output the reverse
+     - medium
+     - The port delays are referred to a virtual clock that carries the
+       measured insertion delay, with a driving cell on every input and a
+       load on every output
+     - ``make pnr`` of the small build and of the variant's units
+   * - R31
+     - Compact payment documents, with no whitespace between tags (about 26
+       bytes a start tag), which the throughput measurement did not send
+     - medium
+     - The payment test measures its corpus indented and compact. Both
+       builds miss the throughput target on the compact form, which is
+       listed as a known issue
+     - ``top_payment_large`` and ``top_payment_small``
