@@ -233,9 +233,10 @@ target.
        marker, and an end tag is checked against the tag stack and the name
        store. The budget is 24 cycles (large) and 30 (small)
      - ``top_latency_cases_large`` and ``top_latency_cases_small`` (cases
-       ``r21_end_path_large`` and ``r21_end_path_small``, with the limits of
-       24 and 30 cycles). The small build meets it at 26 cycles, and the
-       large build misses it at 27 (known issue)
+       ``r21_end_path_*``: an ordinary end, an empty document and errors at
+       the last byte, with the limits of 24 and 30 cycles). The small build
+       meets it at 26 to 30 cycles, and the large build misses it at 27 to
+       29 (known issue)
    * - R22
      - One parent state with 32 satisfied predicates yields 65 targets from
        one chain of buckets in one lane, because a bucket's overflow bit is
