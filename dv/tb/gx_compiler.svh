@@ -248,6 +248,8 @@ class gx_compiler extends gx_active_counter;
 
   // States spread whatever their keys, by the query prefix that reaches them (/r, //a/b, /r//)
   bit spread_prefixes[string];
+  // Every state that accepts no query spread, whatever its keys
+  bit spread_all;
   int spread_first;
   int spread_count;
 
@@ -477,7 +479,7 @@ class gx_compiler extends gx_active_counter;
   // are numbered last.
   function bit wants_spread(gx_trie_node n);
     if (n.query_ids.size() > 0) return 0;
-    if (spread_prefixes.exists(prefix_of(n))) return 1;
+    if (spread_all || spread_prefixes.exists(prefix_of(n))) return 1;
     if (!spread_keys) return 0;
     return widest_key_group(n) > bucket_entries;
   endfunction

@@ -20,5 +20,6 @@ package gx_tb_pkg;
   `include "gx_tests_probe_end.svh"
   `include "gx_tests_probe_loop.svh"
   `include "gx_tests_spread.svh"
+  `include "gx_tests_spread_random.svh"
   `include "gx_tests.svh"
 endpackage

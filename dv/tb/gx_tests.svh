@@ -73,7 +73,8 @@ class gx_tests;
       gx_stream_tests::start(env, name);
       "stress_end": gx_probe_end_tests::start(env, name);
       "stress_loop": gx_probe_loop_tests::start(env, name);
-      "spread_header": gx_spread_tests::start(env, name);
+      "spread_header", "spread_dup": gx_spread_tests::start(env, name);
+      "spread_random": gx_spread_random_tests::start(env, name);
       default: env.scoreboard.note_failure($sformatf("no test named %s", name));
     endcase
     env.finish();

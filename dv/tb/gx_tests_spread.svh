@@ -16,6 +16,7 @@ class gx_spread_tests;
   task run(string name);
     case (name)
       "spread_header": header_bits();
+      "spread_dup": duplicate_cases();
       default: fail($sformatf("no spread test named %s", name));
     endcase
   endtask
@@ -83,6 +84,38 @@ class gx_spread_tests;
     end
     if (style == 3) layout.push_back(4'h0);
   endfunction
+
+  // Spread states that meet a cancelled duplicate of themselves in one step
+  task duplicate_cases();
+    env.driver.set_stimulus(0, 0, 0, 0);
+    env.monitor.backpressure_percent = 0;
+    env.scoreboard.print_limit = 64;
+    duplicate_case("descendant state spread by its prefix", '{"//x//y", "//x/z"}, "//x/", 0,
+                   "<x><x><y><z/></y></x></x>", '{0});
+    duplicate_case("every state spread", '{"//x//y", "//x/z"}, "", 1,
+                   "<x><x><y><z/></y></x></x>", '{0});
+  endtask
+
+  // Load a set with the states of one prefix, or all of them, spread, and send the document in
+  // every packing
+  task duplicate_case(string label, string paths[$], string prefix, bit all, string doc,
+                      int want[$]);
+    gx_query queries[$];
+    parse_set(paths, queries);
+    if (prefix != "") env.compiler.spread_prefixes[prefix] = 1;
+    env.compiler.spread_all = all;
+    env.load_queries(queries);
+    env.compiler.spread_prefixes.delete();
+    env.compiler.spread_all = 0;
+    env.check_reg(GX_REG_SPREAD_FIRST, env.compiler.spread_first, "SPREAD_FIRST");
+    if (env.compiler.spread_count == 0) fail($sformatf("%s: no state is spread", label));
+    $display("[%0d] %s: %0d spread states from %0d", env.ctl.cycle, label,
+             env.compiler.spread_count, env.compiler.spread_first);
+    for (int style = 0; style < 4; style++)
+      void'(send_want(doc, $sformatf("%s, %s", label, style_names[style]), want, style));
+    env.wait_results();
+    progress_line(label);
+  endtask
 
   // The four cases of a spread state R (the state of /r) whose header excludes a probe. Each
   // places something that only the excluded probe would read in a bank other than R's own.
