@@ -318,23 +318,27 @@ module gx_nfa_chk #(
     end
   endgenerate
 
-  // Header verdicts of spread states as their owners decode them, by step tag and state, with
-  // whether the state was live. A lane that does not own a spread state must turn its token
-  // into exactly the probes that the verdict allows, and probe no key that it excludes.
-  bit [2:0] owner_allow[int];
+  // Header verdicts of spread states
+  // Verdicts are kept per occurrence, in publication order for each lane, step and state,
+  // because one parent set can hold a state twice, live and as a cancelled duplicate.
+  localparam PQ_IW = $clog2(PQ_DEPTH);
   wire [LANES-1:0] lane_pub;
   wire [LANES-1:0] lane_pub_live;
   wire [1:0] lane_pub_bits[0:LANES-1];
   wire [STATE_W-1:0] lane_pub_state[0:LANES-1];
   wire [STEP_W-1:0] lane_pub_step[0:LANES-1];
   wire [LANES-1:0] lane_res;
+  wire [LANES-1:0] lane_res_dead;
   wire [2:0] lane_res_flags[0:LANES-1];
   wire [STATE_W-1:0] lane_res_state[0:LANES-1];
   wire [STEP_W-1:0] lane_res_step[0:LANES-1];
+  wire [PQ_IW-1:0] lane_res_at[0:LANES-1];
   wire [LANES-1:0] lane_tprobe;
   wire [2:0] lane_tprobe_pick[0:LANES-1];
   wire [STATE_W-1:0] lane_tprobe_state[0:LANES-1];
   wire [STEP_W-1:0] lane_tprobe_step[0:LANES-1];
+  wire [PQ_IW-1:0] lane_head_at[0:LANES-1];
+  wire [LANES-1:0] lane_head_leave;
   generate
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_verdict
       assign lane_pub[gl] = LANES > 1 && g_lane[gl].u_lane.gx_nfa_r2_v &&
@@ -346,42 +350,121 @@ module gx_nfa_chk #(
       };
       assign lane_pub_state[gl] = g_lane[gl].u_lane.gx_nfa_r2_state;
       assign lane_pub_step[gl] = g_lane[gl].u_lane.gx_nfa_r2_step;
-      assign lane_res[gl] = g_lane[gl].u_lane.gx_nfa_tk_resolve && !g_lane[gl].u_lane.gx_nfa_rs_dead;
+      assign lane_res[gl] = g_lane[gl].u_lane.gx_nfa_tk_resolve;
+      assign lane_res_dead[gl] = g_lane[gl].u_lane.gx_nfa_rs_dead;
       assign lane_res_flags[gl] = g_lane[gl].u_lane.gx_nfa_rs_flags;
       assign lane_res_state[gl] = g_lane[gl].u_lane.gx_nfa_rs_state;
       assign lane_res_step[gl] =
           g_lane[gl].u_lane.gx_nfa_pq_q[g_lane[gl].u_lane.gx_nfa_rs_at][STEP_W-1:0];
+      assign lane_res_at[gl] = g_lane[gl].u_lane.gx_nfa_rs_at;
       assign lane_tprobe[gl] = g_lane[gl].u_lane.gx_nfa_head_go && !g_lane[gl].u_lane.gx_nfa_pq_home;
       assign lane_tprobe_pick[gl] = g_lane[gl].u_lane.gx_nfa_pq_pick;
       assign lane_tprobe_state[gl] = g_lane[gl].u_lane.gx_nfa_pq_state;
       assign lane_tprobe_step[gl] = g_lane[gl].u_lane.gx_nfa_pq_step;
+      assign lane_head_at[gl] = g_lane[gl].u_lane.gx_nfa_pq_rd_q;
+      assign lane_head_leave[gl] =
+          g_lane[gl].u_lane.gx_nfa_pq_pop || g_lane[gl].u_lane.gx_nfa_pq_void;
     end
   endgenerate
 
-  always @(posedge clk) begin
-    for (int l = 0; l < LANES; l++)
-    if (rst_n && lane_pub[l])
-      owner_allow[{lane_pub_step[l], lane_pub_state[l]}] = {lane_pub_live[l], lane_pub_bits[l]};
-  end
+  // Open verdicts and resolved tokens
+  typedef bit [2:0] verdict_t;
+  typedef struct packed {
+    bit held;
+    bit [STEP_W-1:0] step;
+    bit [STATE_W-1:0] state;
+    verdict_t allow;
+  } token_rec_t;
+  verdict_t verdict_fifo[int][$];
+  token_rec_t token_rec[0:LANES-1][0:PQ_DEPTH-1];
+  int unsigned unconsumed_q;
+  reg [LANES-1:0] res_follows_q;
+  reg [LANES-1:0] probe_allowed_q;
 
-  reg [LANES-1:0] res_follows;
-  reg [LANES-1:0] probe_allowed;
-  always @* begin
-    for (int l = 0; l < LANES; l++) begin
-      bit [2:0] rec;
-      rec = owner_allow.exists({lane_res_step[l], lane_res_state[l]}) ?
-          owner_allow[{lane_res_step[l], lane_res_state[l]}] : 3'b000;
-      res_follows[l] = !lane_res[l] || (rec[2] && lane_res_flags[l] == {1'b0, rec[0], rec[1]});
-      rec = owner_allow.exists({lane_tprobe_step[l], lane_tprobe_state[l]}) ?
-          owner_allow[{lane_tprobe_step[l], lane_tprobe_state[l]}] : 3'b000;
-      probe_allowed[l] = !lane_tprobe[l] || (rec[2] && !lane_tprobe_pick[l][2] &&
-          (!lane_tprobe_pick[l][0] || rec[1]) && (!lane_tprobe_pick[l][1] || rec[0]));
+  function automatic int verdict_key(int lane, bit [STEP_W-1:0] step, bit [STATE_W-1:0] state);
+    return (((lane << STEP_W) | int'(step)) << STATE_W) | int'(state);
+  endfunction
+
+  // Bookkeeping and checks of one edge
+  // The checks read the bookkeeping as it was before the edge, and their results are latched,
+  // so the assertions judge an edge's events at the next edge.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_fifo.delete();
+      for (int l = 0; l < LANES; l++)
+      for (int s = 0; s < PQ_DEPTH; s++) token_rec[l][s] = '0;
+      unconsumed_q <= 0;
+      res_follows_q <= '1;
+      probe_allowed_q <= '1;
+    end else begin
+      int unsigned unconsumed;
+      reg [LANES-1:0] follows;
+      reg [LANES-1:0] allowed;
+      unconsumed = unconsumed_q;
+
+      // Match each token probe with its slot's verdict
+      for (int l = 0; l < LANES; l++) begin
+        token_rec_t rec;
+        rec = token_rec[l][lane_head_at[l]];
+        allowed[l] = !lane_tprobe[l] || (rec.held && rec.step == lane_tprobe_step[l] &&
+            rec.state == lane_tprobe_state[l] && rec.allow[2] && !lane_tprobe_pick[l][2] &&
+            (!lane_tprobe_pick[l][0] || rec.allow[1]) && (!lane_tprobe_pick[l][1] || rec.allow[0]));
+      end
+
+      // Free the slots that leave the head
+      for (int l = 0; l < LANES; l++)
+      if (lane_head_leave[l]) token_rec[l][lane_head_at[l]] = '0;
+
+      // Consume the oldest verdict at each resolve
+      for (int l = 0; l < LANES; l++) begin
+        follows[l] = 1'b1;
+        if (lane_res[l]) begin
+          int key;
+          bit found;
+          verdict_t verdict;
+          key = verdict_key(l, lane_res_step[l], lane_res_state[l]);
+          found = verdict_fifo.exists(key);
+          verdict = 3'b000;
+          if (found) begin
+            verdict = verdict_fifo[key].pop_front();
+            if (verdict_fifo[key].size() == 0) verdict_fifo.delete(key);
+            unconsumed--;
+          end
+          // Allow a cancelled token no probe, although its owner may have read it live
+          if (lane_res_dead[l]) begin
+            follows[l] = found && lane_res_flags[l] == 3'b000;
+            verdict = 3'b000;
+          end else begin
+            follows[l] = found && verdict[2] &&
+                lane_res_flags[l] == {1'b0, verdict[0], verdict[1]};
+          end
+          token_rec[l][lane_res_at[l]] = '{1'b1, lane_res_step[l], lane_res_state[l], verdict};
+        end
+      end
+
+      // Publish each owner's verdict to every other lane
+      for (int o = 0; o < LANES; o++)
+      if (lane_pub[o]) begin
+        for (int l = 0; l < LANES; l++)
+        if (l != o) begin
+          verdict_fifo[verdict_key(l, lane_pub_step[o], lane_pub_state[o])].push_back(
+              {lane_pub_live[o], lane_pub_bits[o]});
+          unconsumed++;
+        end
+      end
+
+      unconsumed_q <= unconsumed;
+      res_follows_q <= follows;
+      probe_allowed_q <= allowed;
     end
   end
   spread_token_follows_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) res_follows == '1);
+  assert property (@(posedge clk) disable iff (!rst_n) lane_res != '0 |=> res_follows_q == '1);
   spread_probe_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) probe_allowed == '1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lane_tprobe != '0 |=> probe_allowed_q == '1);
+  spread_verdicts_consumed :
+  assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_idle |-> unconsumed_q == 0);
 
   // The collector takes only offered targets, and closes a step with none left on offer
   take_offered :
