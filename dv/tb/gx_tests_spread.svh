@@ -90,31 +90,282 @@ class gx_spread_tests;
     env.driver.set_stimulus(0, 0, 0, 0);
     env.monitor.backpressure_percent = 0;
     env.scoreboard.print_limit = 64;
-    duplicate_case("descendant state spread by its prefix", '{"//x//y", "//x/z"}, "//x/", 0,
-                   "<x><x><y><z/></y></x></x>", '{0});
-    duplicate_case("every state spread", '{"//x//y", "//x/z"}, "", 1,
-                   "<x><x><y><z/></y></x></x>", '{0});
+
+    // Descendant state of //x with a named key, met by first children and later siblings
+    duplicate_case("descendant of x", '{"//x//y", "//x/z"}, '{"//x/"}, 2'b01, 1,
+                   '{"first child", "later sibling", "first child with children"},
+                   '{"<x><x><y><z/></y></x></x>",
+                     "<x><x><y><w/><z/></y></x></x>",
+                     "<x><x><y><z><y/></z><w/></y></x></x>"},
+                   '{"0", "0", "0"}, "<x><z/><y/></x>", "0 1");
+
+    // Runs of x, so that the state meets its duplicate in several steps in a row
+    duplicate_case("runs of x", '{"//x//y", "//x/z"}, '{"//x/"}, 2'b01, 1,
+                   '{"four x", "root r, three x", "x under another element"},
+                   '{"<x><x><x><x><y><z/></y></x></x></x></x>",
+                     "<r><x><x><x><y><w/><z/></y></x></x></x></r>",
+                     "<r><x><a><x><x><z/><y><z/></y></x></x></a></x></r>"},
+                   '{"0", "0", "0 1"}, "<r><y/><x><z/></x></r>", "1");
+
+    // Wildcard before and after the descendant step
+    duplicate_case("descendant of a wildcard", '{"//*//y", "//x/z"}, '{"//*/"}, 2'b01, 1,
+                   '{"root x", "root r, later sibling", "nested y"},
+                   '{"<x><x><y><z/></y></x></x>",
+                     "<r><a><y><w/><z/></y></a></r>",
+                     "<r><y><y><z/></y></y></r>"},
+                   '{"0", "0", "0"}, "<y><x><z/></x></y>", "1");
+    duplicate_case("wildcard under the descendant of x", '{"//x//*", "//x/z"}, '{"//x/"}, 2'b00,
+                   1, '{"root x", "root r, later sibling"},
+                   '{"<x><x><y><z/></y></x></x>",
+                     "<r><x><x><y><w/><z/></y></x></x></r>"},
+                   '{"0", "0"}, "<z><x/></z>", "");
+
+    // Predicate on the step above the spread state, satisfied or not
+    duplicate_case("descendant of x with k 1", '{"//x[@k='1']//y", "//x/z"}, '{"//x[@k='1']/"},
+                   2'b01, 1,
+                   '{"both x satisfy", "inner x fails", "neither x satisfies",
+                     "three x under r", "two x satisfy, a third fails"},
+                   '{"<x k='1'><x k='1'><y><z/></y></x></x>",
+                     "<x k='1'><x k='2'><y><w/><z/></y></x></x>",
+                     "<x k='2'><x k='2'><y><z/></y></x></x>",
+                     "<r k='1'><x k='1' j='1'><x><x k='1'><y><z/></y></x></x></x></r>",
+                     "<x k='1'><x k=\"1\"><x k='0'><y><z/></y></x></x></x>"},
+                   '{"0", "0", "", "0", "0"}, "<x k='0'><z/><y/></x>", "1");
+
+    // Two spread states, each with a duplicate in the same parent set
+    duplicate_case("descendants of x and of a wildcard", '{"//x//y", "//*//z", "//x/z"},
+                   '{"//x/", "//*/"}, -1, 2,
+                   '{"first child", "unknown first child, later sibling", "under w"},
+                   '{"<x><x><y><z/></y></x></x>",
+                     "<r><x><x><y><q/><z/></y></x></x></r>",
+                     "<w><x><w><x><y><z/></y></x></w></x></w>"},
+                   '{"0 1", "0 1", "0 1"}, "<x><z/></x>", "1 2");
+
+    // Duplicate whose header allows the predicated key only, and both keys
+    duplicate_case("predicated key only", '{"//x//*[@k='1']", "//x/z"}, '{"//x/"}, 2'b10, 1,
+                   '{"satisfied", "later siblings", "not satisfied"},
+                   '{"<x><x><y><z k='1'/></y></x></x>",
+                     "<x><x><y><w/><z k='2'/><z k='1'/></y></x></x>",
+                     "<x><x><y><z k='2'/></y></x></x>"},
+                   '{"0", "0", ""}, "<x k='1'><z k='1'/></x>", "0 1");
+    duplicate_case("named and predicated keys", '{"//x//y", "//x//*[@k='1']", "//x/z"},
+                   '{"//x/"}, 2'b11, 1,
+                   '{"both probes", "later sibling", "named probe only"},
+                   '{"<x><x><y><z k='1'/></y></x></x>",
+                     "<x><x><y><w/><y k='1'/></y></x></x>",
+                     "<x><x><y><z/><w k='2'/></y></x></x>"},
+                   '{"0 1", "0 1", "0"}, "<x><z/></x>", "2");
   endtask
 
-  // Load a set with the states of one prefix, or all of them, spread, and send the document in
-  // every packing
-  task duplicate_case(string label, string paths[$], string prefix, bit all, string doc,
-                      int want[$]);
+  // Query IDs written as a list of numbers
+  function void want_ids(string text, output int ids[$]);
+    int value = -1;
+    ids.delete();
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i < text.len() && text[i] >= "0" && text[i] <= "9") begin
+        value = (value < 0 ? 0 : value * 10) + (text[i] - "0");
+      end else if (value >= 0) begin
+        ids.push_back(value);
+        value = -1;
+      end
+    end
+  endfunction
+
+  // Add a header target word to the next set's counts
+  function void count_target(int word, ref int count[int]);
+    if (!word[0]) return;
+    if (!count.exists(word >> 2)) count[word >> 2] = 0;
+    count[word >> 2]++;
+  endfunction
+
+  // Walk the document's start tags through the loaded image and count the steps whose parent
+  // set received a spread state more than once, split into first children and later siblings,
+  // with the most such states in one step and the header bits 1:0 of each (bit n of heads for
+  // the value n)
+  function void duplicate_meetings(string text, output int first_steps, output int later_steps,
+                                   output int widest, output bit [3:0] heads, output string met);
+    gx_tag_event tags[$];
+    gx_state_set open[$];
+    gx_state_set twice[$];
+    int children[$];
+    bit listed[int];
+    gx_state_set top = new();
+    gx_state_set none = new();
+    first_steps = 0;
+    later_steps = 0;
+    widest = 0;
+    heads = 0;
+    met = "";
+    top.states.push_back(env.image.start_state);
+    open.push_back(top);
+    twice.push_back(none);
+    children.push_back(0);
+    env.image.reader.read(gx_string_bytes(text), tags);
+    foreach (tags[i]) begin
+      gx_tag_event tag = tags[i];
+      gx_state_set next;
+      gx_state_set doubled;
+      bit satisfied[int];
+      int count[int];
+      int sym;
+      satisfied.delete();
+      count.delete();
+
+      // Close the element
+      if (tag.is_end) begin
+        if (open.size() > 1) begin
+          void'(open.pop_back());
+          void'(twice.pop_back());
+          void'(children.pop_back());
+        end
+        continue;
+      end
+
+      // Note the spread states that this step takes twice
+      if (twice[$].states.size() > 0) begin
+        if (children[$] == 0) first_steps++;
+        else later_steps++;
+        if (twice[$].states.size() > widest) widest = twice[$].states.size();
+        foreach (twice[$].states[k]) begin
+          int s = twice[$].states[k];
+          bit [511:0] header = env.image.entry(GX_SEL_HDR, s);
+          heads[header[1:0]] = 1'b1;
+          if (!listed.exists(s))
+            met = {met, $sformatf("%s%0d (%s, bank %0d, header bits 1:0 %b)",
+                                  listed.size() > 0 ? ", " : "", s,
+                                  env.compiler.prefix_of(env.compiler.by_number[s]),
+                                  env.sizes.bank_of(s), header[1:0])};
+          listed[s] = 1;
+        end
+      end
+      children[$]++;
+
+      // Count every contribution to the next set, as the specification lists them
+      sym = env.image.resolve(tag.name);
+      foreach (tag.attr_names[a])
+        env.image.lookup_pred(env.image.resolve(tag.attr_names[a]), tag.attr_values[a], satisfied);
+      foreach (open[$].states[p]) begin
+        int s = open[$].states[p];
+        bit [511:0] header = env.image.entry(GX_SEL_HDR, s);
+        bit by_name[int];
+        bit by_wild[int];
+        by_name.delete();
+        by_wild.delete();
+        if (header[2]) count_target((s << 2) | 1, count);
+        count_target(gx_get(header, env.sizes.hdr_wild_a, env.sizes.tgt_w), count);
+        count_target(gx_get(header, env.sizes.hdr_wild_b, env.sizes.tgt_w), count);
+        count_target(gx_get(header, env.sizes.hdr_desc, env.sizes.tgt_w), count);
+        if (header[0] && sym != env.sizes.sym_unknown)
+          void'(env.image.probe(s, sym, satisfied, by_name));
+        if (header[1] && satisfied.size() > 0)
+          void'(env.image.probe(s, env.sizes.sym_wild, satisfied, by_wild));
+        foreach (by_name[t]) count_target((t << 2) | 1, count);
+        foreach (by_wild[t]) count_target((t << 2) | 1, count);
+      end
+      next = new();
+      doubled = new();
+      foreach (count[s]) begin
+        next.states.push_back(s);
+        if (count[s] > 1 && s >= env.image.spread_first) doubled.states.push_back(s);
+      end
+      if (!tag.empty) begin
+        open.push_back(next);
+        twice.push_back(doubled);
+        children.push_back(0);
+      end
+    end
+  endfunction
+
+  // Send a document as random beats with holes and beats without bytes, and check the model
+  // against the result the specification gives
+  function void send_random(string text, string label, int want[$]);
+    gx_doc_item item = env.send(gx_string_bytes(text), label);
+    gx_result   written = ok_result(want);
+    if (!item.expected.same_as(written))
+      fail($sformatf("model on %s: %s, the specification gives %s", label,
+                     item.expected.to_string(), written.to_string()));
+  endfunction
+
+  // Load the set with the states of the prefixes spread, and again with every state spread.
+  // The documents must make a spread state meet its own duplicate, one of them with the header
+  // bits 1:0 given (any when negative), and one step must meet at least together such states.
+  // Every document is sent in the four packings and as random beats under output
+  // backpressure, each followed by the ordinary document.
+  task duplicate_case(string label, string paths[$], string prefixes[$], int bits, int together,
+                      string names[$], string docs[$], string wants[$], string ordinary,
+                      string ordinary_want);
     gx_query queries[$];
+    int ordinary_ids[$];
+    want_ids(ordinary_want, ordinary_ids);
     parse_set(paths, queries);
-    if (prefix != "") env.compiler.spread_prefixes[prefix] = 1;
-    env.compiler.spread_all = all;
-    env.load_queries(queries);
-    env.compiler.spread_prefixes.delete();
-    env.compiler.spread_all = 0;
-    env.check_reg(GX_REG_SPREAD_FIRST, env.compiler.spread_first, "SPREAD_FIRST");
-    if (env.compiler.spread_count == 0) fail($sformatf("%s: no state is spread", label));
-    $display("[%0d] %s: %0d spread states from %0d", env.ctl.cycle, label,
-             env.compiler.spread_count, env.compiler.spread_first);
-    for (int style = 0; style < 4; style++)
-      void'(send_want(doc, $sformatf("%s, %s", label, style_names[style]), want, style));
-    env.wait_results();
-    progress_line(label);
+    for (int all = 0; all < 2; all++) begin
+      string mode = all ? "every state spread" : "spread by prefix";
+      string title = $sformatf("%s, %s", label, mode);
+      bit [3:0] heads_seen = 0;
+      int meeting_docs = 0;
+      int most_together = 0;
+
+      // Compile and load with the chosen states spread
+      foreach (prefixes[i]) if (!all) env.compiler.spread_prefixes[prefixes[i]] = 1;
+      env.compiler.spread_all = all;
+      env.load_queries(queries);
+      env.compiler.spread_prefixes.delete();
+      env.compiler.spread_all = 0;
+      env.check_reg(GX_REG_SPREAD_FIRST, env.compiler.spread_first, "SPREAD_FIRST");
+      if (env.compiler.spread_count == 0) fail($sformatf("%s: no state is spread", title));
+      $display("[%0d] %s: %0d spread states from %0d", env.ctl.cycle, title,
+               env.compiler.spread_count, env.compiler.spread_first);
+
+      // Find the steps that meet a duplicate of a spread state
+      foreach (docs[d]) begin
+        int first_steps;
+        int later_steps;
+        int widest;
+        bit [3:0] heads;
+        string met;
+        duplicate_meetings(docs[d], first_steps, later_steps, widest, heads, met);
+        if (first_steps + later_steps > 0) meeting_docs++;
+        if (widest > most_together) most_together = widest;
+        heads_seen |= heads;
+        $display("[%0d] %s, %s: %0d first children and %0d later siblings meet a duplicate%s%s",
+                 env.ctl.cycle, title, names[d], first_steps, later_steps,
+                 met != "" ? ", spread states " : "", met);
+      end
+      if (meeting_docs == 0)
+        fail($sformatf("%s: no document makes a spread state meet its duplicate", title));
+      if (bits >= 0 && !heads_seen[bits])
+        fail($sformatf("%s: no spread state met with its duplicate has header bits 1:0 %b", title,
+                       2'(bits)));
+      if (most_together < together)
+        fail($sformatf("%s: one step meets at most %0d doubled spread states, the case needs %0d",
+                       title, most_together, together));
+
+      // Send every document in each packing, each followed by the ordinary document
+      for (int style = 0; style < 5; style++) begin
+        string pass = style < 4 ? style_names[style] : "random beats with output backpressure";
+        if (style == 4) begin
+          env.driver.set_stimulus(30, 30, 10, 50);
+          env.monitor.backpressure_percent = 40;
+        end
+        foreach (docs[d]) begin
+          int want[$];
+          string doc_label = $sformatf("%s, %s, %s", title, names[d], pass);
+          string after = $sformatf("%s, ordinary document after %s, %s", title, names[d], pass);
+          want_ids(wants[d], want);
+          if (style < 4) begin
+            void'(send_want(docs[d], doc_label, want, style));
+            void'(send_want(ordinary, after, ordinary_ids, style));
+          end else begin
+            send_random(docs[d], doc_label, want);
+            send_random(ordinary, after, ordinary_ids);
+          end
+        end
+        env.wait_results();
+        env.driver.set_stimulus(0, 0, 0, 0);
+        env.monitor.backpressure_percent = 0;
+        progress_line($sformatf("%s, %s", title, pass));
+      end
+    end
   endtask
 
   // The four cases of a spread state R (the state of /r) whose header excludes a probe. Each
