@@ -296,6 +296,12 @@ module gx_nfa_chk #(
     end
   endgenerate
 
+  // Verdict FIFO takes, those from a FIFO that held a verdict and those while another came
+  int unsigned sv_takes[0:LANES*LANES-1];
+  int unsigned sv_queued[0:LANES*LANES-1];
+  int unsigned sv_passing[0:LANES*LANES-1];
+  int unsigned sv_fill[0:LANES*LANES-1];
+
   // Verdict FIFOs of spread states: a lane never takes its own verdicts, and a FIFO holds at
   // most the states of its owner that wait in the lane's issue and probe queues
   generate
@@ -314,9 +320,35 @@ module gx_nfa_chk #(
         sv_take_ready :
         assert property (@(posedge clk) disable iff (!rst_n)
           g_lane[gl].u_lane.gx_nfa_sv_take[gs] |-> g_lane[gl].u_lane.gx_nfa_sv_ready[gs]);
+
+        // Count the takes for the closing line
+        always @(posedge clk)
+        if (rst_n) begin
+          int unsigned held;
+          held = g_lane[gl].u_lane.u_iq.g_sv[gs].gx_nfa_sv_count_q;
+          if (held > sv_fill[gl*LANES+gs]) sv_fill[gl*LANES+gs] = held;
+          if (g_lane[gl].u_lane.gx_nfa_sv_take[gs]) begin
+            sv_takes[gl*LANES+gs]++;
+            if (held != 0) sv_queued[gl*LANES+gs]++;
+            if (held != 0 && g_lane[gl].u_lane.gx_nfa_sv_valid[gs]) sv_passing[gl*LANES+gs]++;
+          end
+        end
       end
     end
   endgenerate
+
+  final
+  if (LANES > 1) begin
+    int unsigned takes = 0, queued = 0, passing = 0, fill = 0;
+    for (int i = 0; i < LANES * LANES; i++) begin
+      takes += sv_takes[i];
+      queued += sv_queued[i];
+      passing += sv_passing[i];
+      if (sv_fill[i] > fill) fill = sv_fill[i];
+    end
+    $display("gx_nfa spread verdicts: %0d taken, %0d from a FIFO that held them, %0d of those while another came, fullest FIFO %0d",
+             takes, queued, passing, fill);
+  end
 
   // Header verdicts of spread states
   // Verdicts are kept per occurrence, in publication order for each lane, step and state,
