@@ -660,6 +660,47 @@ module tb_gx_nfa;
     stream_cancels += u_nfa.u_gx_nfa_chk.lane_cancels;
   end
 
+  // Cancelled duplicates of spread states in the lanes: header reads by the owner, or by the
+  // one lane of the small build, and tokens that the other lanes take. Note the verdicts that
+  // a lane takes while a later verdict of the same owner waits behind them in its FIFO, and
+  // the most verdicts that one FIFO holds.
+  logic [GX_LANES-1:0] dup_reads;
+  logic [GX_LANES-1:0] dup_tokens;
+  logic [GX_LANES-1:0] early_takes;
+  int sv_counts[GX_LANES][GX_LANES];
+  generate
+    for (gl = 0; gl < GX_LANES; gl++) begin : g_dup
+      assign dup_reads[gl] = u_nfa.g_lane[gl].u_lane.gx_nfa_r2_v &&
+          u_nfa.g_lane[gl].u_lane.gx_nfa_r2_hdr && u_nfa.g_lane[gl].u_lane.gx_nfa_r2_spread &&
+          u_nfa.g_lane[gl].u_lane.gx_nfa_r2_dead;
+      assign dup_tokens[gl] = u_nfa.g_lane[gl].u_lane.gx_nfa_tk_take &&
+          u_nfa.g_lane[gl].u_lane.gx_nfa_tk_dead;
+      for (genvar go = 0; go < GX_LANES; go++) begin : g_owner
+        assign sv_counts[gl][go] = int'(u_nfa.g_lane[gl].u_lane.u_iq.g_sv[go].gx_nfa_sv_count_q);
+      end
+      always_comb begin
+        early_takes[gl] = 1'b0;
+        for (int o = 0; o < GX_LANES; o++)
+          if (u_nfa.g_lane[gl].u_lane.gx_nfa_sv_take[o] && sv_counts[gl][o] >= 2)
+            early_takes[gl] = 1'b1;
+      end
+    end
+  endgenerate
+  int spread_dup_reads = 0;
+  int spread_dup_tokens = 0;
+  int spread_early_takes = 0;
+  int spread_sv_peak = 0;
+  int case_sv_peak = 0;
+  always @(posedge clk) begin
+    spread_dup_reads += $countones(dup_reads);
+    spread_dup_tokens += $countones(dup_tokens);
+    spread_early_takes += $countones(early_takes);
+    for (int l = 0; l < GX_LANES; l++)
+      for (int o = 0; o < GX_LANES; o++)
+        if (sv_counts[l][o] > case_sv_peak) case_sv_peak = sv_counts[l][o];
+    if (case_sv_peak > spread_sv_peak) spread_sv_peak = case_sv_peak;
+  end
+
   bit trace = 0;
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -1770,6 +1811,113 @@ module tb_gx_nfa;
     ev_doc_end();
   endtask
 
+  // True when no bucket of a chain of len buckets and the entry after them, from the home of
+  // the key (state, sym) in bank, holds an entry or is the home of another key that one of
+  // the states probes there
+  function automatic bit chain_clear(input int bank, input int state, input int sym,
+                                     input int len, input int states[$]);
+    int syms[4] = '{SYM_A, SYM_B, SYM_C, GX_SYM_WILD};
+    int first = bucket_of(state, sym);
+    for (int n = 0; n <= len; n++) begin
+      int index = (first + n) % GX_TBKT;
+      if (bkt_img[bank].exists(index)) return 0;
+      foreach (states[k])
+        if (states[k] >= gx_csr_spread_first || states[k] % GX_NBANKS == bank)
+          foreach (syms[y])
+            if (bucket_of(states[k], syms[y]) == index && !(states[k] == state && syms[y] == sym))
+              return 0;
+    end
+    return 1;
+  endfunction
+
+  // The descendant state D of //x//y reached at <y> twice, through the state X of //x and
+  // through its own self-loop, and with e given a second spread state E that X reaches as its
+  // wildcard child, also twice. Dedup cancels one copy of each. The first child <z/> streams
+  // the parent set with the cancelled copies still in it, and its siblings read the committed
+  // set, which holds one copy. Bit 0 of d_bits and e_bits lets the header allow the named key
+  // and bit 1 the predicated wildcard key. The entries sit in banks other than the owner's,
+  // which in the large build only the other lanes' tokens reach.
+  localparam int SLOW_HOPS = 20;
+  task automatic case_spread_dup(input int d, input int e, input bit [1:0] d_bits,
+                                 input bit [1:0] e_bits, input bit x_spread, input bit slow = 0);
+    int d1 = x_spread ? 930 : 21;
+    int x = x_spread ? 940 : 22;
+    int spread[$];
+    int probed[$];
+    int walkers[$];
+    int preds[4][$];
+    new_image(S0, 8);
+    gx_csr_spread_first = 900;
+    set_hdr(S0, 1, 0, 0, 0, 0, tgt(d1, 1));
+    add_trans(S0, SYM_A, GX_PKEY_NONE, tgt(x, 1), 0);
+    set_hdr(d1, 1, 0, 1, 0, 0, 0);
+    add_trans(d1, SYM_A, GX_PKEY_NONE, tgt(x, 1), 0, x_spread ? (d1 + 1) % GX_NBANKS : -1);
+    set_hdr(x, 1, 0, 0, e != 0 ? tgt(e, 1) : 0, 0, tgt(d, 1));
+    add_trans(x, SYM_C, GX_PKEY_NONE, tgt(3, 0), 0, x_spread ? (x + 3) % GX_NBANKS : -1);
+
+    // Give each spread state a key on y, z and the wildcard, each in a bank of its own
+    spread.push_back(d);
+    if (e != 0) spread.push_back(e);
+    foreach (spread[k]) begin
+      int s = spread[k];
+      bit [1:0] bits = k == 0 ? d_bits : e_bits;
+      set_hdr(s, bits[0], bits[1], 1, 0, 0, 0);
+      add_trans(s, SYM_B, GX_PKEY_NONE, tgt(4 * k, 0), 0, (s + 1) % GX_NBANKS);
+      add_trans(s, SYM_C, GX_PKEY_NONE, tgt(4 * k + 1, 0), 0, (s + 2) % GX_NBANKS);
+      add_trans(s, GX_SYM_WILD, 5, tgt(4 * k + 2, 0), 0, (s + 3) % GX_NBANKS);
+    end
+
+    // With slow set, hold the lane after D's owner busy at <y> with three self-loop states that
+    // the root's x reaches and whose keys on y end long chains. The three walks take every
+    // issue slot of that lane, so its tokens of D, or the probes they turn into, wait while
+    // the owner publishes the verdicts of both copies of D.
+    probed = '{S0, d1, x};
+    foreach (spread[k]) probed.push_back(spread[k]);
+    for (int w = 200 + (d + 1) % GX_LANES; slow && walkers.size() < 3; w += GX_LANES) begin
+      int states[$] = probed;
+      states.push_back(w);
+      if (chain_clear(w % GX_NBANKS, w, SYM_B, SLOW_HOPS, states)) begin
+        set_hdr(w, 1, 0, 1, 0, 0, 0);
+        fill_chain(w % GX_NBANKS, bucket_of(w, SYM_B), SLOW_HOPS, 1);
+        add_trans(w, SYM_B, GX_PKEY_NONE, tgt(7, 1), 0);
+        probed.push_back(w);
+        walkers.push_back(w);
+      end
+    end
+    foreach (walkers[k]) add_trans(S0, SYM_A, GX_PKEY_NONE, tgt(walkers[k], 1), 0);
+
+    // Shift the first child's launch by its predicates, one more in each document
+    preds[1] = '{5};
+    preds[2] = '{61, 5};
+    preds[3] = '{61, 62, 63};
+    foreach (preds[n]) begin
+      ev_start(SYM_A, 0);
+      ev_start(SYM_A, 0);
+      ev_start(SYM_B, 0);
+      ev_start(SYM_C, 1, preds[n]);
+      ev_start(SYM_C, 1, preds[n]);
+      ev_start(SYM_B, 1);
+      repeat (3) ev_end();
+      ev_doc_end();
+    end
+  endtask
+
+  // Run a duplicate case and note whether a cancelled copy of a spread state reached the lanes
+  string dup_missed[$];
+  task automatic run_spread_dup(input string name);
+    int reads = spread_dup_reads;
+    int tokens = spread_dup_tokens;
+    case_sv_peak = 0;
+    run_case(name);
+    reads = spread_dup_reads - reads;
+    tokens = spread_dup_tokens - tokens;
+    if (GX_LANES > 1)
+      $display("  %0d cancelled copies of spread states read by their owners, %0d taken as tokens, FIFO peak %0d verdicts",
+               reads, tokens, case_sv_peak);
+    else $display("  %0d cancelled copies of spread states read in the lane", reads);
+    if (reads == 0 || (GX_LANES > 1 && tokens == 0)) dup_missed.push_back(name);
+  endtask
+
   task automatic table_readback();
     logic [GX_TBL_DATA_W-1:0] data;
     logic [GX_TBL_DATA_W-1:0] back;
@@ -1900,11 +2048,42 @@ module tb_gx_nfa;
     run_case("steps of many spread states of every header kind");
     case_stream_late_child();
     run_case("first child launched as its parent's capture loses a word");
+    case_spread_dup(907, 0, 2'b01, 2'b00, 0);
+    run_spread_dup("spread state and its cancelled copy in one step, named key only");
+    case_spread_dup(907, 0, 2'b10, 2'b00, 0);
+    run_spread_dup("spread state and its cancelled copy in one step, predicated key only");
+    case_spread_dup(907, 0, 2'b11, 2'b00, 0);
+    run_spread_dup("spread state and its cancelled copy in one step, both keys");
+    case_spread_dup(907, 0, 2'b01, 2'b00, 1);
+    run_spread_dup("spread state and its cancelled copy with every state that has keys spread");
+    case_spread_dup(907, 909, 2'b01, 2'b10, 0);
+    run_spread_dup("two spread states and their cancelled copies, owners in different lanes");
+    case_spread_dup(907, 915, 2'b01, 2'b10, 0);
+    run_spread_dup("two spread states and their cancelled copies, one owner lane");
+    case_spread_dup(907, 915, 2'b11, 2'b11, 0);
+    run_spread_dup("two spread states with both keys and their cancelled copies, one owner lane");
+    case_spread_dup(907, 0, 2'b01, 2'b00, 0, 1);
+    run_spread_dup("spread state and its cancelled copy, one lane held by chain walks");
+    case_spread_dup(907, 909, 2'b11, 2'b10, 0, 1);
+    run_spread_dup("two spread states and their cancelled copies, owners in different lanes, one lane held by chain walks");
+    case_spread_dup(907, 915, 2'b10, 2'b01, 0, 1);
+    run_spread_dup("two spread states and their cancelled copies, one owner lane, one lane held by chain walks");
     $display("case streaming coverage: %0d streamed launches, %0d of them as the capture lost a word, %0d fallbacks to the stack, %0d duplicates cancelled in the lanes",
              stream_launches, stream_launch_losses, stream_fallbacks, stream_cancels);
     if (stream_launches == 0 || stream_launch_losses == 0 || stream_fallbacks == 0 ||
         stream_cancels == 0) begin
       $display("  FAIL a streaming path was not reached");
+      failed++;
+    end else begin
+      passed++;
+    end
+
+    $display("case spread duplicate coverage: %0d cancelled copies of spread states read by their owners, %0d taken as tokens, %0d verdicts taken with a later one queued behind them, FIFO peak %0d verdicts",
+             spread_dup_reads, spread_dup_tokens, spread_early_takes, spread_sv_peak);
+    foreach (dup_missed[n])
+      $display("  FAIL no cancelled copy reached the lanes in: %s", dup_missed[n]);
+    if (dup_missed.size() != 0 || (GX_LANES > 1 && spread_early_takes == 0)) begin
+      $display("  FAIL a spread duplicate path was not reached");
       failed++;
     end else begin
       passed++;
