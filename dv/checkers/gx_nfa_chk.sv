@@ -302,6 +302,9 @@ module gx_nfa_chk #(
   int unsigned sv_passing[0:LANES*LANES-1];
   int unsigned sv_fill[0:LANES*LANES-1];
 
+  // Verdicts published to each lane by each owner and not yet taken, kept below
+  int unsigned open_q[0:LANES*LANES-1];
+
   // Verdict FIFOs of spread states: a lane never takes its own verdicts, and a FIFO holds at
   // most the states of its owner that wait in the lane's issue and probe queues
   generate
@@ -320,6 +323,14 @@ module gx_nfa_chk #(
         sv_take_ready :
         assert property (@(posedge clk) disable iff (!rst_n)
           g_lane[gl].u_lane.gx_nfa_sv_take[gs] |-> g_lane[gl].u_lane.gx_nfa_sv_ready[gs]);
+
+        // Every verdict that an owner publishes, and no other, is on its way to or in the FIFO
+        if (gl != gs) begin : g_open_chk
+          sv_holds_open :
+          assert property (@(posedge clk) disable iff (!rst_n)
+            open_q[gl*LANES+gs] == g_lane[gl].u_lane.u_iq.g_sv[gs].gx_nfa_sv_count_q +
+              g_lane[gl].u_lane.gx_nfa_sv_valid[gs]);
+        end
 
         // Count the takes for the closing line
         always @(posedge clk)
@@ -426,13 +437,16 @@ module gx_nfa_chk #(
       for (int l = 0; l < LANES; l++)
       for (int s = 0; s < PQ_DEPTH; s++) token_rec[l][s] = '0;
       unconsumed_q <= 0;
+      for (int i = 0; i < LANES * LANES; i++) open_q[i] <= 0;
       res_follows_q <= '1;
       probe_allowed_q <= '1;
     end else begin
       int unsigned unconsumed;
+      int unsigned open[0:LANES*LANES-1];
       reg [LANES-1:0] follows;
       reg [LANES-1:0] allowed;
       unconsumed = unconsumed_q;
+      for (int i = 0; i < LANES * LANES; i++) open[i] = open_q[i];
 
       // Match each token probe with its slot's verdict
       for (int l = 0; l < LANES; l++) begin
@@ -461,6 +475,7 @@ module gx_nfa_chk #(
             verdict = verdict_fifo[key].pop_front();
             if (verdict_fifo[key].size() == 0) verdict_fifo.delete(key);
             unconsumed--;
+            open[l * LANES + lane_res_state[l] % LANES]--;
           end
           // Allow a cancelled token no probe, although its owner may have read it live
           if (lane_res_dead[l]) begin
@@ -482,10 +497,12 @@ module gx_nfa_chk #(
           verdict_fifo[verdict_key(l, lane_pub_step[o], lane_pub_state[o])].push_back(
               {lane_pub_live[o], lane_pub_bits[o]});
           unconsumed++;
+          open[l * LANES + o]++;
         end
       end
 
       unconsumed_q <= unconsumed;
+      for (int i = 0; i < LANES * LANES; i++) open_q[i] <= open[i];
       res_follows_q <= follows;
       probe_allowed_q <= allowed;
     end
