@@ -7,8 +7,10 @@ change to eight lanes in the large build was reviewed once more with the unit
 documents of the NFA, stack and result units (rows R16 to R19), and the
 second revision of the step loop in the same way (rows R20 to R24). Rows
 R25 and R26 are faults that the random stress test of the step loop found
-later, kept in the same form. Each row gives the failing case they showed,
-its severity, the fix now in the design, and the test or run that covers it. The tests are named as
+later, and rows R27 to R32 faults found later in the design, its layout, its
+measurements and its bound checkers, all kept in the same form. Each row
+gives the failing case, its severity, the fix now in the design or its
+testbench, and the test or run that covers it. The tests are named as
 ``make test`` lists them (``dv/tests.list``), and the runs by their make
 target.
 
@@ -368,3 +370,15 @@ target.
        builds miss the throughput target on the compact form, which is
        listed as a known issue
      - ``top_payment_large`` and ``top_payment_small``
+   * - R32
+     - A spread state that a start tag's next set holds twice, live and as a
+       duplicate that dedup cancels, with a first child that streams that set
+       (``//x//y`` and ``//x/z`` against ``<x><x><y><z/></y></x></x>``): the
+       owner lane publishes two verdicts, and the step engine's bound checker
+       kept one verdict per step and state, so the cancelled one replaced the
+       live one and the checker failed a correct run
+     - medium
+     - The checker queues each verdict per lane, step and state in the order
+       published, each token takes the oldest, and each lane's FIFO count is
+       compared with the verdicts published to it and not yet taken
+     - ``top_spread_dup_*``, ``top_spread_random_*`` and ``nfa_unit_*``

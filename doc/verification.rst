@@ -215,6 +215,13 @@ Tests
      - A spread state whose header bits 0 and 1 exclude a probe, with 64
        overflow bits or an extra entry placed in another bank for that probe
        only, in four packings, each followed by an ordinary document
+   * - ``spread_dup``
+     - Spread states that a first child's or a sibling's parent set holds
+       twice, live and as a cancelled duplicate (below)
+   * - ``spread_random``
+     - Random query sets of ``//`` and ``*`` steps over a few names, with
+       every state, some prefixes or only the wide keys spread, against nested
+       runs of repeated names (below)
    * - ``stress_end``
      - Random end tags, document ends, end-tag errors and resets in the end
        path (below)
@@ -301,7 +308,8 @@ overflow bits, is refused with a placement-failure message instead of a
 partial image. A test can also ask for the states in trie order
 (``in_order``) or all in bank 0 (``one_lane``, with the numbers between them
 unused), and spread states then come last in the same order. A test can
-also name states to spread by their query prefix.
+also name states to spread by their query prefix, or spread every state that
+accepts no query.
 
 The image simulator reads the image back through the specification's
 addressing, its own bank and home-bucket arithmetic included. A probe of a
@@ -318,6 +326,83 @@ large build's steps at 0.139 on average and 0.222 at worst with this
 numbering (an even split is 0.125), where the numbering by step, path and
 name test alone gave 0.180 and 0.276. The payment sets hold no spread state,
 and a probe reads 1.00 buckets on average in both builds.
+
+Spread-state verdicts
+---------------------
+
+In the large build the owner lane of a spread state reads its header and
+publishes a verdict, and every other lane turns the state into the probes
+that the verdict allows. A start tag's next set can hold one state twice,
+live and as a duplicate that dedup cancels, and a first child streams its
+parent set with the cancelled duplicate still in it, so the owner publishes
+two verdicts for one step and state. The bound checker ``gx_nfa_chk``
+therefore queues every verdict for each other lane by step and state in the
+order published, and each token that a lane resolves takes the oldest. Its
+assertions check these rules:
+
+* A live token gets a live verdict and writes exactly the probes that it
+  allows. A cancelled token writes none.
+* A token's probe reads only a key that the verdict of its own occurrence
+  allows, as kept with the probe queue slot that the token was written into.
+* Each lane's verdict FIFO from each owner holds exactly the verdicts
+  published to that lane and not yet taken, counting one on its way in.
+* No verdict is left untaken when the step engine is idle.
+
+When a simulation ends the checker prints how many verdicts the lanes took,
+how many of those came from a FIFO that already held them, how many of those
+while another verdict arrived, and the fullest FIFO.
+
+``spread_dup`` (``dv/tb/gx_tests_spread.svh``) loads eight query sets, among
+them ``//x//y`` with ``//x/z``, ``//*//y``, ``//x//*``, ``//x[@k='1']//y`` and
+``//x//y`` with ``//*//z``, whose spread states' headers allow the named key,
+the predicated key, both or neither. Each set is loaded once with the states
+of named prefixes spread and once with every state spread. Each document,
+such as ``<x><x><y><z/></y></x></x>`` where ``<y>`` adds the descendant state
+of ``//x`` twice and ``<z/>`` streams that set, runs in four packings and
+then as random beats with 40% output backpressure, each followed by an
+ordinary document. The expected results are written in the test from the
+specification and compared with the model. The test replays the next-set
+rule on the loaded image and fails when no step meets a doubled spread
+state, when a set never shows the header bits it was written for, or when
+the two-state set never doubles both in one step. ``spread_random``
+(``dv/tb/gx_tests_spread_random.svh``) draws 10 rounds (large) or 70 (small)
+of query sets over two to four names with many ``//`` and ``*`` steps and some
+predicates, spreads every state, a random set of prefixes or only the states
+with wide keys, and sends nested runs of repeated names up to the depth limit
+with random holes, idle cycles and output backpressure. Every result is
+compared with the model and the image simulator. The test fails when no
+first child streams a set that holds a spread state twice. ``nfa_unit`` has
+ten cases of the same kind at the unit's ports, among them two spread states
+that share an owner or not, and a lane held busy by three long chain walks,
+so that verdicts queue in the FIFOs. In the large build it fails when no
+verdict was taken with a later one behind it.
+
+In ``make test TEST_ONLY='top_spread|nfa_unit'`` every result agreed with the
+model and no assertion fired. In the large build, ``spread_dup`` checked 500
+documents, and its lanes took 18,550 verdicts, 355 of them from a FIFO that
+held them. ``spread_random`` checked 60 documents, 4,353 of whose 6,078 steps
+met a doubled spread state (3,445 of them first children that streamed it),
+and its lanes took 218,631 verdicts, 30,720 from a FIFO that held them and
+1,376 of those while another one arrived, with at most 3 in one FIFO.
+``nfa_unit_large`` took 7,042 verdicts, 1,094 of them queued, with at most 4
+in one FIFO. Before the checker kept a verdict per occurrence, the large
+build's ``spread_dup`` failed with 220 ``spread_probe_allowed`` and 15
+``spread_token_follows_owner`` failures, and ``spread_random`` with 605 and
+273, while every result was right.
+
+Nine deliberate pairing faults were each applied to a copy of the RTL, never
+to the design, and run against ``nfa_unit_large``, ``top_spread_dup_large``,
+``top_spread_header_large`` and ``top_spread_random_large`` with this checker.
+They swap the verdict bits at the resolve, probe every key, resolve a
+cancelled token as live, read a FIFO at its newest entry, take from the
+wrong owner's FIFO, publish verdicts of live states only, take a verdict
+before it has come, store the neighbouring owner's verdict, and publish a
+cancelled state's verdict with its header bits. The first eight fail
+``nfa_unit_large``, ``top_spread_dup_large`` and ``top_spread_random_large``
+at the checker's assertions, and ``top_spread_header_large`` misses four of
+them. The ninth passes every test and changes no probe, because a cancelled
+token writes no probe whatever its verdict says. These faults are not rows
+of the planted-fault table and are not run in CI.
 
 Latency and step checks
 -----------------------
@@ -415,15 +500,19 @@ sets the rounds (16), ``GX_DOCS`` the documents of a random round (16),
 replay.
 
 In ``make test TEST_ONLY=top_stress_loop`` the small build sent 298 random
-documents against 847 queries in 16 rounds in 37 s, with parent sets of up
+documents against 847 queries in 16 rounds in 47 s, with parent sets of up
 to 68 states, next sets of up to 75, the active-state entries filled to
 1,024, nesting to 64 levels, and 24,611 of 148,262 targets removed as
-duplicates, at most 32 in one step. Both builds fail the test on this RTL.
-In the small build the document after an ACTIVE overflow reports a query
-whose predicate is satisfied only by a start tag that came after the
-overflow in the previous document (``loop_after_active_*_small``). The large build stops taking input on the
-well-formed document of ``loop_hang_in_order_large``, so none of its random
-rounds run.
+duplicates, at most 32 in one step. The large build sent 268 documents
+against 1,524 queries in 141 s, with parent sets of up to 237 states, the
+active-state entries filled to 8,192, nesting to 256 levels, and 220,609 of
+1,019,865 targets removed as duplicates, at most 101 in one step. Every
+result agreed with the model in both builds, and both miss the progress
+bound on some steps, as listed in ``dv/known_failures.list``. The replayed
+cases hold the documents of two faults that are now mended: a query reported
+after an ACTIVE overflow for a start tag of the next document
+(``loop_after_active_*``) and a large-build stall on a well-formed document
+(``loop_hang_in_order_large``).
 
 Ingress and drain
 -----------------

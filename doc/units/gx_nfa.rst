@@ -197,7 +197,9 @@ probe queue as a token, without a read, once any dedup verdict on the state
 has come. Each lane keeps a verdict FIFO of 16 entries for every other lane.
 Every lane takes the spread states in the same order, so the FIFO from lane
 ``H`` delivers the verdicts of ``H`` in the order in which the lane meets the
-states of ``H``, and an empty FIFO passes the register straight on. The
+states of ``H``, and an empty FIFO passes the register straight on. A
+state that a parent set holds twice, live and as a cancelled duplicate,
+publishes two verdicts, and each occurrence takes its own. The
 oldest token, at the head of the probe queue or right behind a head that is
 no token, takes its verdict and turns into the probes that it allows: the
 probe on (state, element symbol) for bit 0 and the probe on (state,
