@@ -265,7 +265,7 @@ target.
        unrelated step was tried and removed, because it did not shorten the
        late steps and cost throughput
      - ``top_loop_review_*`` (this case, with the step check on x and s).
-       x takes 25 cycles and s 22 in the large build, and 43 and 41 in the
+       x takes 16 cycles and s 21 in the large build, and 43 and 41 in the
        small build, against 17 (known issue)
    * - R24
      - Hashing (state, symbol) in the issue stage lands on the path that
