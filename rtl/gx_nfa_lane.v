@@ -550,9 +550,16 @@ module gx_nfa_lane (
 
   // Take a spread state of another lane from the issue queue into the probe queue as a token,
   // with no read, once any dedup verdict on it has come. It holds the buckets of both keys.
+  // Entries reach the probe queue in issue-queue order, which is step order, except that a
+  // header's probes are written at R2: a token taken while a header is in R1 would stand
+  // ahead of that header's probes. A token therefore waits while R1 holds a header of the
+  // other step, so that no probe of the older step waits behind the newer step's token for
+  // an output credit that only the older step's close returns. A header of the token's own
+  // step may follow it, because both wait for the same credits.
   wire gx_nfa_in_settled = !gx_nfa_in_pend || gx_nfa_in_clear;
+  wire gx_nfa_tk_behind = gx_nfa_r1_v && gx_nfa_r1_hdr && gx_nfa_r1_step != gx_nfa_in_step;
   assign gx_nfa_tk_take = gx_nfa_in_other && gx_nfa_iq_count_q != {(IQ_IW + 1) {1'b0}} &&
-      gx_nfa_in_settled && gx_nfa_in_room;
+      gx_nfa_in_settled && gx_nfa_in_room && !gx_nfa_tk_behind;
   wire [15:0] gx_nfa_in_s16 = {{(16 - GX_STATE_W) {1'b0}}, gx_nfa_in_state};
   wire [GX_TBKT_W-1:0] gx_nfa_tk_bkt_w = gx_nfa_bucket_of(gx_nfa_in_s16, GX_SYM_WILD);
   wire gx_nfa_tk_dead = gx_nfa_in_dead || gx_nfa_in_cancel;
