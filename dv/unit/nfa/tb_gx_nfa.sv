@@ -445,6 +445,13 @@ module tb_gx_nfa;
     hold_for_fill[events.size()] = cycles;
   endfunction
 
+  // Cycles without an event before the next event
+  int delay_before[int];
+
+  function automatic void ev_delay(input int cycles);
+    delay_before[events.size()] = cycles;
+  endfunction
+
   function automatic void ev_start(input int sym, input bit empty, input int preds[$] = {});
     tag_event_t e;
     foreach (preds[p]) begin
@@ -701,6 +708,68 @@ module tb_gx_nfa;
     if (case_sv_peak > spread_sv_peak) spread_sv_peak = case_sv_peak;
   end
 
+  // A token of a spread state that meets a header of the other step in its lane: ready to
+  // leave the issue queue while the header is in R1, where its probes are not yet queued
+  // (a crossing, told apart by what the header pushes at R2), or taken while the header is
+  // in R2 and writes its probe in the same cycle. A token may also pass a header of its own
+  // step. Counted in every lane, in the large build only.
+  localparam int CROSS_KINDS = 6;
+  localparam int CROSS_PROBE = 0;
+  localparam int CROSS_DEAD = 1;
+  localparam int CROSS_PLAIN = 2;
+  localparam int CROSS_HELD = 3;
+  localparam int CROSS_R2 = 4;
+  localparam int CROSS_OWN = 5;
+  logic [GX_LANES-1:0] tk_ready;
+  logic [GX_LANES-1:0] tk_r1_other;
+  logic [GX_LANES-1:0] tk_r1_own;
+  logic [GX_LANES-1:0] tk_r2_other;
+  logic [GX_LANES-1:0] tk_taken;
+  logic [GX_LANES-1:0] hdr_probe;
+  logic [GX_LANES-1:0] hdr_dead;
+  generate
+    for (gl = 0; gl < GX_LANES; gl++) begin : g_cross
+      assign tk_ready[gl] = u_nfa.g_lane[gl].u_lane.gx_nfa_in_other &&
+          u_nfa.g_lane[gl].u_lane.gx_nfa_iq_count_q != 0 &&
+          u_nfa.g_lane[gl].u_lane.gx_nfa_in_settled && u_nfa.g_lane[gl].u_lane.gx_nfa_in_room;
+      assign tk_r1_other[gl] = u_nfa.g_lane[gl].u_lane.gx_nfa_r1_v &&
+          u_nfa.g_lane[gl].u_lane.gx_nfa_r1_hdr &&
+          u_nfa.g_lane[gl].u_lane.gx_nfa_r1_step != u_nfa.g_lane[gl].u_lane.gx_nfa_in_step;
+      assign tk_r1_own[gl] = u_nfa.g_lane[gl].u_lane.gx_nfa_r1_v &&
+          u_nfa.g_lane[gl].u_lane.gx_nfa_r1_hdr &&
+          u_nfa.g_lane[gl].u_lane.gx_nfa_r1_step == u_nfa.g_lane[gl].u_lane.gx_nfa_in_step;
+      assign tk_r2_other[gl] = u_nfa.g_lane[gl].u_lane.gx_nfa_pq_push &&
+          u_nfa.g_lane[gl].u_lane.gx_nfa_r2_step != u_nfa.g_lane[gl].u_lane.gx_nfa_in_step;
+      assign tk_taken[gl] = u_nfa.g_lane[gl].u_lane.gx_nfa_tk_take;
+      assign hdr_probe[gl] = u_nfa.g_lane[gl].u_lane.gx_nfa_pq_push;
+      assign hdr_dead[gl] = u_nfa.g_lane[gl].u_lane.gx_nfa_r2_v &&
+          u_nfa.g_lane[gl].u_lane.gx_nfa_r2_dead;
+    end
+  endgenerate
+  logic [GX_LANES-1:0] crossed_q = '0;
+  logic [GX_LANES-1:0] own_q = '0;
+  logic [GX_LANES-1:0] cross_lanes = '0;
+  int cross_seen[CROSS_KINDS] = '{default: 0};
+  always @(posedge clk) begin
+    if (GX_LANES > 1) begin
+      for (int l = 0; l < GX_LANES; l++) begin
+        if (crossed_q[l] && hdr_probe[l]) begin
+          cross_seen[CROSS_PROBE]++;
+          cross_lanes[l] = 1'b1;
+        end else if (crossed_q[l] && hdr_dead[l]) begin
+          cross_seen[CROSS_DEAD]++;
+        end else if (crossed_q[l]) begin
+          cross_seen[CROSS_PLAIN]++;
+        end
+        if (tk_taken[l] && crossed_q[l]) cross_seen[CROSS_HELD]++;
+        if (tk_taken[l] && !crossed_q[l] && tk_r2_other[l]) cross_seen[CROSS_R2]++;
+        if (own_q[l] && hdr_probe[l]) cross_seen[CROSS_OWN]++;
+      end
+      crossed_q <= rst_n ? tk_ready & tk_r1_other : '0;
+      own_q <= rst_n ? tk_taken & tk_r1_own : '0;
+    end
+  end
+
   bit trace = 0;
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -834,6 +903,13 @@ module tb_gx_nfa;
       wraps_in_doc <= wraps_in_doc + 1;
   end
 
+  // A case with a hang limit below the watchdog's ends at a hang instead of the whole run
+  int hang_cycles = 0;
+  bit hung = 0;
+  function automatic bit hang_seen();
+    return hang_cycles != 0 && stalled >= hang_cycles;
+  endfunction
+
   // Drive the tag events
   int te_gap = 0;
   task automatic drive_events();
@@ -850,6 +926,10 @@ module tb_gx_nfa;
         if (waited == 100000) fail("stream queue never filled");
         repeat (hold_for_fill[n]) @(posedge clk);
       end
+      if (delay_before.exists(n)) begin
+        gx_prd_te_valid <= 1'b0;
+        repeat (delay_before[n]) @(posedge clk);
+      end
       gx_prd_te_valid <= 1'b1;
       gx_prd_te_kind <= events[n].kind;
       gx_prd_te_sym <= events[n].sym;
@@ -862,10 +942,11 @@ module tb_gx_nfa;
       do begin
         @(posedge clk);
         waited++;
-      end while (!gx_nfa_te_ready && waited < 1000000);
+      end while (!gx_nfa_te_ready && waited < 1000000 && !hang_seen());
       gx_prd_te_valid <= 1'b0;
       if (!gx_nfa_te_ready) begin
         fail("tag events not taken (hang)");
+        hung = 1;
         return;
       end
     end
@@ -879,13 +960,33 @@ module tb_gx_nfa;
   task automatic wait_idle();
     int quiet = 0;
     int waited = 0;
-    while (quiet < 8 && waited < 2000000) begin
+    while (quiet < 8 && waited < 2000000 && !hang_seen()) begin
       @(posedge clk);
       waited++;
       if (gx_nfa_idle && gx_stk_idle && !gx_prd_te_valid) quiet++;
       else quiet = 0;
     end
-    if (quiet < 8) fail("block did not go idle (hang)");
+    if (quiet < 8) begin
+      fail("block did not go idle (hang)");
+      hung = 1;
+    end
+  endtask
+
+  // Reset the block after a case that hung, so that the cases after it still run
+  task automatic recover();
+    $display("  reset after the hang, at cycle %0d", cycle);
+    gx_prd_te_valid <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    while (!gx_stk_ready) @(posedge clk);
+
+    // Restart the document count with the bound checker's, which the reset cleared
+    back_doc = 0;
+    fell_back_fifo = {};
+    doc_in_times = {};
+    hung = 0;
   endtask
 
   // Compare one document's accept events, in any order
@@ -985,9 +1086,57 @@ module tb_gx_nfa;
     if (g != got_steps.size()) fail("steps finished after the last document");
   endfunction
 
+  // Accepting states that a case states for each document, to check its image against
+  int want_acc[$][$];
+
+  function automatic void check_wanted();
+    int doc = 0;
+    int acc[$];
+    if (want_acc.size() == 0) return;
+    foreach (exp_ae[e]) begin
+      if (exp_ae[e].kind == GX_AE_ACCEPT) acc.push_back(exp_ae[e].state);
+      if (exp_ae[e].kind == GX_AE_DOC_END) begin
+        acc.sort();
+        if (doc >= want_acc.size() || acc != want_acc[doc])
+          fail($sformatf("doc %0d: the model expects %0d accepting states, not those the case states", doc, acc.size()));
+        acc = {};
+        doc++;
+      end
+    end
+    if (doc != want_acc.size()) fail("the model expects another number of documents");
+    want_acc = {};
+  endfunction
+
   int credits_before;
   int faults_before;
   int doc_before;
+
+  // Crossings that a case must reach, by kind, and the lanes of the crossings with a probe
+  int cross_need[CROSS_KINDS] = '{default: 0};
+  int cross_need_lanes = 0;
+  int cross_before[CROSS_KINDS];
+
+  function automatic void check_crossings(input int start_seen[CROSS_KINDS]);
+    int got[CROSS_KINDS];
+    bit wanted = cross_need_lanes != 0;
+    foreach (got[k]) begin
+      got[k] = cross_seen[k] - start_seen[k];
+      if (cross_need[k] != 0) wanted = 1;
+    end
+    if (!wanted || GX_LANES == 1) return;
+    $display("  token crossings at R1: %0d with a probe in %0d lanes, %0d with a cancelled header, %0d with a header that queues no probe",
+             got[CROSS_PROBE], $countones(cross_lanes), got[CROSS_DEAD], got[CROSS_PLAIN]);
+    $display("  tokens taken: %0d after a crossing, %0d as a header of the other step queues its probe at R2, %0d ahead of a probe of their own step",
+             got[CROSS_HELD], got[CROSS_R2], got[CROSS_OWN]);
+    if (got[CROSS_PROBE] < cross_need[CROSS_PROBE] ||
+        $countones(cross_lanes) < cross_need_lanes)
+      fail("crossing with a probe not reached in enough lanes");
+    if (got[CROSS_DEAD] < cross_need[CROSS_DEAD]) fail("crossing with a cancelled header not reached");
+    if (got[CROSS_PLAIN] < cross_need[CROSS_PLAIN]) fail("crossing with a header that queues no probe not reached");
+    if (got[CROSS_R2] < cross_need[CROSS_R2]) fail("token beside a probe written at R2 not reached");
+    if (got[CROSS_OWN] < cross_need[CROSS_OWN]) fail("token ahead of a probe of its own step not reached");
+  endfunction
+
 
   task automatic run_case(input string name, input int stall = 0);
     int depth_fail = 0;
@@ -999,6 +1148,7 @@ module tb_gx_nfa;
     exp_starts = 0;
     exp_table_faults = 0;
     run_model();
+    check_wanted();
     got_ae = {};
     got_steps = {};
     stk_pre_reset_depth = {};
@@ -1008,9 +1158,13 @@ module tb_gx_nfa;
     ae_stall = stall;
     ae_random = stall != 0;
     load_image();
+    cross_before = cross_seen;
+    cross_lanes = '0;
     drive_events();
     wait_idle();
+    if (hung) recover();
     ae_random = 0;
+    check_crossings(cross_before);
     check_results();
     check_steps(doc_before);
     if (credits - credits_before != exp_starts)
@@ -1043,6 +1197,10 @@ module tb_gx_nfa;
     worst_slack = 1 << 30;
     events = {};
     hold_for_fill.delete();
+    delay_before.delete();
+    cross_need = '{default: 0};
+    cross_need_lanes = 0;
+    hang_cycles = 0;
   endtask
 
   // Cases
@@ -1918,6 +2076,192 @@ module tb_gx_nfa;
     if (reads == 0 || (GX_LANES > 1 && tokens == 0)) dup_missed.push_back(name);
   endtask
 
+  // Queries 0 to 9 are //*[@p='EURO']
+  // below the child-step prefixes /*, /d/c, /*/c, /d/*, /*/*, /d/c/c, /*/c/c, /d/*/c, /*/*/c and
+  // /d/c/*, whose descendant states all sit in bank 1, and query 10 is /d//c/zz, through the
+  // spread descendant state of /d. In lane 1 the token of that spread state, first of the
+  // sibling <c>'s states, reaches the head of the issue queue while the last descendant state
+  // of <c p='EURO'> is in R1, and the sibling's ten states of lane 1 fill its credits there.
+  localparam int SYM_D_NAME = 1;
+  localparam int SYM_C_NAME = 2;
+  localparam int SYM_ZZ_NAME = 3;
+  localparam int CROSS_HANG = 20000;
+
+  function automatic void add_child(input int state, input int sym, input int ta, input int tb);
+    add_trans(state, sym, GX_PKEY_NONE, ta, tb);
+  endfunction
+
+  // A prefix state with its named children, its wildcard child, its descendant state and the
+  // descendant state's predicated wildcard key copied
+  function automatic void add_prefix(input int state, input int named, input int wild,
+                                     input int desc, input int query);
+    set_hdr(state, named != 0, 1, 0, wild != 0 ? tgt(wild, 0) : 0, 0, tgt(desc, 1));
+    if (named != 0) add_child(state, SYM_C_NAME, tgt(named, 0), 0);
+    add_trans(state, GX_SYM_WILD, 0, tgt(query, 1), 0);
+    set_hdr(desc, 0, 1, 1, 0, 0, 0);
+    add_trans(desc, GX_SYM_WILD, 0, tgt(query, 1), 0);
+  endfunction
+
+  task automatic case_cross_report();
+    int spread = GX_LANES > 1 ? 16000 : 1664;
+    new_image(130, 11);
+    gx_csr_spread_first = spread;
+    set_hdr(130, 1, 0, 0, tgt(29, 0), 0, 0);
+    add_child(130, SYM_D_NAME, tgt(20, 0), 0);
+    set_hdr(20, 1, 0, 0, tgt(50, 0), 0, tgt(spread, 1));
+    add_child(20, SYM_C_NAME, tgt(38, 0), tgt(139, 1));
+    set_hdr(spread, 1, 0, 1, 0, 0, 0);
+    add_child(spread, SYM_C_NAME, tgt(139, 1), 0);
+    set_hdr(139, 1, 0, 0, 0, 0, 0);
+    add_trans(139, SYM_ZZ_NAME, GX_PKEY_NONE, tgt(10, 0), 0);
+    add_prefix(29, 47, 59, 145, 0);
+    add_prefix(38, 68, 98, 153, 1);
+    add_prefix(47, 77, 0, 161, 2);
+    add_prefix(50, 86, 0, 169, 3);
+    add_prefix(59, 95, 0, 177, 4);
+    add_prefix(68, 0, 0, 185, 5);
+    add_prefix(77, 0, 0, 193, 6);
+    add_prefix(86, 0, 0, 201, 7);
+    add_prefix(95, 0, 0, 209, 8);
+    add_prefix(98, 0, 0, 217, 9);
+    ev_start(SYM_D_NAME, 0);
+    repeat (3) ev_start(SYM_C_NAME, 0);
+    ev_start(SYM_C_NAME, 0, '{0});
+    ev_end();
+    ev_start(SYM_C_NAME, 0);
+    repeat (5) ev_end();
+    ev_doc_end();
+    ev_start(SYM_D_NAME, 0);
+    ev_start(SYM_C_NAME, 1, '{0});
+    ev_end();
+    ev_doc_end();
+    want_acc = '{'{0, 1, 2, 3, 4, 5, 6, 7, 8, 9}, '{0}};
+    cross_need[CROSS_PROBE] = 1;
+    hang_cycles = CROSS_HANG;
+  endtask
+
+  // The same crossing built from one chain. The root <d> reaches, through the start state's
+  // key on d and its predicates, the spread state X and per_lane self-loop states with a
+  // predicated wildcard key in each lane of lanes. X comes first of the lane's states in the
+  // parent set, so its token follows the last header of the first child <c> in every such
+  // lane. With own set a home state with a wildcard key comes before X in each lane, with dup
+  // set the last self-loop state of each lane comes again as a cancelled duplicate, and with
+  // plain set the last self-loop state of each lane has no wildcard key.
+  localparam int CROSS_X_LARGE = 16000;
+  localparam int CROSS_X_SMALL = 1664;
+
+  function automatic int cross_state(input int lane, input int index);
+    return 144 + lane + 8 * index;
+  endfunction
+
+  function automatic void cross_image(input int lanes[$], input int per_lane, input bit own,
+                                      input bit dup, input bit plain, output int root_preds[$]);
+    int spread = GX_LANES > 1 ? CROSS_X_LARGE : CROSS_X_SMALL;
+    int targets[$];
+    new_image(130, 11);
+    gx_csr_spread_first = spread;
+    set_hdr(130, 1, 0, 0, 0, 0, 0);
+    set_hdr(spread, 1, 0, 1, 0, 0, 0);
+    add_child(spread, SYM_C_NAME, tgt(139, 1), 0);
+    set_hdr(139, 1, 0, 0, 0, 0, 0);
+    add_trans(139, SYM_ZZ_NAME, GX_PKEY_NONE, tgt(10, 0), 0);
+
+    // Order the targets: the own-step headers, X, the self-loop states lane by lane in turn,
+    // and the duplicates
+    foreach (lanes[n]) begin
+      int home = cross_state(lanes[n], per_lane);
+      if (own) begin
+        set_hdr(home, 0, 1, 0, 0, 0, 0);
+        add_trans(home, GX_SYM_WILD, 5, tgt(400 + lanes[n], 0), 0);
+        targets.push_back(tgt(home, 0));
+      end
+    end
+    targets.push_back(tgt(spread, 1));
+    for (int k = 0; k < per_lane; k++) begin
+      foreach (lanes[n]) begin
+        int state = cross_state(lanes[n], k);
+        bit last_plain = plain && k == per_lane - 1;
+        set_hdr(state, 0, !last_plain, 1, 0, 0, 0);
+        if (!last_plain) add_trans(state, GX_SYM_WILD, 0, tgt((k + n) % 10, 1), 0);
+        targets.push_back(tgt(state, 1));
+      end
+    end
+    if (dup) foreach (lanes[n]) targets.push_back(tgt(cross_state(lanes[n], per_lane - 1), 1));
+
+    // Put two targets on each key of the start state on d, the first without a predicate
+    root_preds = {};
+    for (int k = 0; k < targets.size(); k += 2) begin
+      int pkey = k == 0 ? GX_PKEY_NONE : k / 2;
+      add_trans(130, SYM_D_NAME, pkey, targets[k], k + 1 < targets.size() ? targets[k+1] : 0);
+      if (k != 0) root_preds.push_back(pkey);
+    end
+  endfunction
+
+  // One document of the crossing image: the first child <c> and its sibling, whose first
+  // tag event comes delay cycles after the first child's end
+  function automatic void cross_doc(input int root_preds[$], input int first_preds[$],
+                                    input int sibling_preds[$], input int delay);
+    ev_start(SYM_D_NAME, 0, root_preds);
+    ev_start(SYM_C_NAME, 0, first_preds);
+    ev_end();
+    if (delay != 0) ev_delay(delay);
+    ev_start(SYM_C_NAME, 0, sibling_preds);
+    ev_end();
+    ev_end();
+    ev_doc_end();
+  endfunction
+
+  // Ten self-loop states in each of three lanes, so that every one of them deadlocked
+  task automatic case_cross_lanes();
+    int root_preds[$];
+    cross_image('{1, 4, 6}, 10, 0, 0, 0, root_preds);
+    cross_doc(root_preds, '{0}, '{}, 0);
+    cross_doc(root_preds, '{0}, '{}, 0);
+    cross_need[CROSS_PROBE] = 1;
+    cross_need_lanes = 3;
+    hang_cycles = CROSS_HANG;
+  endtask
+
+  // The sibling's first tag event later by 0 to 24 cycles, so that its token comes while the
+  // first child's last header is in R1, in R2 as it queues its probe, and later
+  task automatic case_cross_timing();
+    int root_preds[$];
+    cross_image('{1, 4, 6}, 10, 0, 0, 0, root_preds);
+    for (int delay = 0; delay <= 24; delay++) cross_doc(root_preds, '{0}, '{}, delay);
+    cross_need[CROSS_PROBE] = 1;
+    cross_need[CROSS_R2] = 1;
+    hang_cycles = CROSS_HANG;
+  endtask
+
+  // A home state of the sibling ahead of the token in each lane, whose wildcard probe the
+  // token passes because both belong to the sibling
+  task automatic case_cross_own();
+    int root_preds[$];
+    cross_image('{1, 4, 6}, 10, 1, 0, 0, root_preds);
+    for (int delay = 0; delay <= 12; delay++) cross_doc(root_preds, '{0}, '{5}, delay);
+    cross_need[CROSS_OWN] = 1;
+    hang_cycles = CROSS_HANG;
+  endtask
+
+  // The first child's last header of the lane a cancelled duplicate, which queues no probe
+  task automatic case_cross_dead();
+    int root_preds[$];
+    cross_image('{1, 4, 6}, 10, 0, 1, 0, root_preds);
+    for (int delay = 0; delay <= 12; delay++) cross_doc(root_preds, '{0}, '{}, delay);
+    cross_need[CROSS_DEAD] = 1;
+    hang_cycles = CROSS_HANG;
+  endtask
+
+  // The first child's last header of the lane without a wildcard key, so that it queues no
+  // probe
+  task automatic case_cross_plain();
+    int root_preds[$];
+    cross_image('{1, 4, 6}, 10, 0, 0, 1, root_preds);
+    for (int delay = 0; delay <= 12; delay++) cross_doc(root_preds, '{0}, '{}, delay);
+    cross_need[CROSS_PLAIN] = 1;
+    hang_cycles = CROSS_HANG;
+  endtask
+
   task automatic table_readback();
     logic [GX_TBL_DATA_W-1:0] data;
     logic [GX_TBL_DATA_W-1:0] back;
@@ -2068,6 +2412,21 @@ module tb_gx_nfa;
     run_spread_dup("two spread states and their cancelled copies, owners in different lanes, one lane held by chain walks");
     case_spread_dup(907, 915, 2'b10, 2'b01, 0, 1);
     run_spread_dup("two spread states and their cancelled copies, one owner lane, one lane held by chain walks");
+    case_cross_report();
+    run_case("spread state's token behind the older step's last header, queries with ten descendant states in lane 1");
+    // Only a build of several lanes makes tokens
+    if (GX_LANES > 1) begin
+      case_cross_lanes();
+      run_case("spread state's token behind the older step's last header in three lanes");
+      case_cross_timing();
+      run_case("spread state's token from the older step's header in R1 to later");
+      case_cross_own();
+      run_case("spread state's token ahead of a wildcard probe of its own step");
+      case_cross_dead();
+      run_case("spread state's token behind a cancelled header of the older step");
+      case_cross_plain();
+      run_case("spread state's token behind a header of the older step without a wildcard probe");
+    end
     $display("case streaming coverage: %0d streamed launches, %0d of them as the capture lost a word, %0d fallbacks to the stack, %0d duplicates cancelled in the lanes",
              stream_launches, stream_launch_losses, stream_fallbacks, stream_cancels);
     if (stream_launches == 0 || stream_launch_losses == 0 || stream_fallbacks == 0 ||
