@@ -224,6 +224,29 @@ the probe queue, under the same header bits. The bound checker counts only
 the home lane's probes, and checks that every token turns into exactly the
 probes that its home lane's header allows.
 
+Probe queue order
+~~~~~~~~~~~~~~~~~
+
+The probe queue is one FIFO for both steps in flight, and its head issues
+only with a credit of its own step. Because the collector returns the newer
+step's credits only after the older step closes, no entry of the older step
+may wait behind an entry of the newer one. Entries reach the queue in
+issue-queue order, which is step order, by two writes. A token is written in
+the cycle it leaves the issue queue, and a header's probes are written at R2,
+two cycles after the header left it. A token taken in the same cycle as a
+header's probes is written behind them. A token of one step therefore waits
+while R1 holds a header of the other step, and leaves at the earliest in
+the next cycle, behind that header's probes. A token may pass a header of its own step,
+because both wait for the same step's credits. The hold also covers a
+cancelled header and one that queues no probe, which cost the token one
+cycle.
+
+The chain slots cannot all be held by the newer step either. A read of a
+step (a state, a queued probe) issues only when no continuation of that step
+waits in a slot, and every read in R1 or R2 counts against the four slots. A
+step therefore has at most three reads in R1, R2 or a slot at once, and the
+fourth slot is left for the other step.
+
 Collector
 ~~~~~~~~~
 
@@ -713,3 +736,19 @@ while the parent's segment has not begun or is still open.
 It also checks that every step launches with exactly the
 predicates written since the last ``START`` or ``DOC_END`` left the front
 (``launch_own_preds``).
+
+The crossing cases drive a spread state's token into a lane right behind a
+header of the other step. The first has ten queries ``//*[@p='EURO']``
+below child-step prefixes, whose descendant states all sit in bank 1, and
+``/d//c/zz`` through the spread descendant state of ``/d``, with two short
+documents, and it runs in both builds. The others, in the large build only, place ten self-loop states with
+a predicated wildcard key in each of three lanes behind the spread state in
+the parent set, with the sibling's first tag event 0 to 24 cycles after the
+first child's end. Between them they reach a token ready while R1 holds a
+header of the older step that queues a probe, in all three lanes, a token
+taken while such a header queues its probe at R2, a token ahead of a probe
+of its own step, and a token behind a cancelled header and behind a header
+without a wildcard key. The testbench counts each kind in the lanes, and a
+case fails when its kind is not reached. A crossing case ends at 20,000
+cycles without progress, below the watchdog, and the testbench resets the
+block, so the cases after it still run.
