@@ -107,14 +107,14 @@ of ``tready``, the small build's lexer is never starved on a 2,000-byte
 document, and longer pauses starve it about one cycle for each cycle beyond
 two. With documents of
 40 to 340 bytes sent back to back from a source that never pauses, the gap
-from a ``tlast`` beat to the next document's first beat is 1.00 cycles on
-average (1 at most) in the large build, against 1.07 between beats inside a
-document, and 2.36 cycles on average (4 at most) in the small build, against
+from a ``tlast`` beat to the next document's first beat is 1.05 cycles on
+average (2 at most) in the large build, against 1.05 between beats inside a
+document, and 2.79 cycles on average (4 at most) in the small build, against
 4.00 inside a document. In neither build is there a cycle in which the lexer
 is ready, the next document's first beat has been taken long enough to reach
 the group register, and no group is offered. With marked documents sent back
 to back, the drop of a marked document met the next document already queued
-in 46 cycles (large) and 12 cycles (small), and every document still matched
+in 42 cycles (large) and 7 cycles (small), and every document still matched
 the model.
 
 The tready register is low during reset. The first beat of a document is
