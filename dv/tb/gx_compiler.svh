@@ -253,6 +253,16 @@ class gx_compiler extends gx_active_counter;
   int spread_first;
   int spread_count;
 
+  // Numbers given by query prefix (as prefix_of writes it, "" for the start state). When the
+  // map is not empty it must name every state, and the states from given_spread_first up are
+  // spread. A negative given_spread_first spreads none.
+  int given_numbers[string];
+  int given_spread_first = -1;
+
+  // Symbols given by name. The other names take the lowest symbols left, and a symbol that no
+  // name takes stays out of the name tables.
+  int given_symbols[string];
+
   // Figures of the last compile
   int state_count;
   int transition_count;
@@ -426,6 +436,7 @@ class gx_compiler extends gx_active_counter;
           return 0;
       end
     end
+    if (given_symbols.size() > 0 && !renumber_symbols(err)) return 0;
     foreach (query_set[i]) begin
       foreach (query_set[i].steps[s]) begin
         gx_step_t step = query_set[i].steps[s];
@@ -442,6 +453,44 @@ class gx_compiler extends gx_active_counter;
         pred_value.push_back(step.pred_value);
       end
     end
+    return 1;
+  endfunction
+
+  // Move the names of given_symbols to their symbols, and the others to the lowest free ones
+  function bit renumber_symbols(output string err);
+    string names[$];
+    bit taken[int];
+    int next = 0;
+    err = "";
+    foreach (given_symbols[name]) begin
+      int sym = given_symbols[name];
+      if (!symbol_of.exists(name)) begin
+        err = $sformatf("symbol %0d given to '%s', which no query names", sym, name);
+        return 0;
+      end
+      if (sym < 0 || sym >= sizes.syms || taken.exists(sym)) begin
+        err = $sformatf("symbol %0d of '%s' out of range or given twice", sym, name);
+        return 0;
+      end
+      taken[sym] = 1;
+      while (names.size() <= sym) names.push_back("");
+      names[sym] = name;
+    end
+    foreach (symbol_names[i]) begin
+      string name = symbol_names[i];
+      if (given_symbols.exists(name)) continue;
+      while (taken.exists(next)) next++;
+      if (next >= sizes.syms) begin
+        err = $sformatf("more than %0d symbols with the given ones", sizes.syms);
+        return 0;
+      end
+      taken[next] = 1;
+      while (names.size() <= next) names.push_back("");
+      names[next] = name;
+    end
+    symbol_names = names;
+    symbol_of.delete();
+    foreach (symbol_names[i]) if (symbol_names[i] != "") symbol_of[symbol_names[i]] = i;
     return 1;
   endfunction
 
@@ -636,6 +685,7 @@ class gx_compiler extends gx_active_counter;
       err = $sformatf("%0d states, the build holds %0d", order.size(), sizes.states);
       return 0;
     end
+    if (given_numbers.size() > 0) return number_given(order, err);
     spread_count = 0;
     foreach (order[i]) begin
       order[i].spread = wants_spread(order[i]);
@@ -842,6 +892,7 @@ class gx_compiler extends gx_active_counter;
     slots = new[2 * sizes.name_buckets * 4];
     foreach (slots[i]) slots[i] = -1;
     foreach (symbol_names[i]) begin
+      if (symbol_names[i] == "") continue;
       if (!cuckoo_insert(slots, sizes.name_buckets, i, home_of)) begin
         err = $sformatf("name hash placement failed at name %0d of %0d", i, symbol_names.size());
         return 0;
@@ -1108,6 +1159,85 @@ class gx_compiler extends gx_active_counter;
       next_other += stride;
       by_number[others[i].number] = others[i];
     end
+    start_number = root.number;
+    bank_states = new[sizes.nfa_banks];
+    foreach (bank_states[b]) bank_states[b] = 0;
+    foreach (order[i]) bank_states[sizes.bank_of(order[i].number)]++;
+    return 1;
+  endfunction
+
+  // Numbers from given_numbers. Refuse a map that misses a state, names a prefix the set does
+  // not hold, gives one number twice, puts a state past the build's numbers, or breaks the
+  // order of accepting, other and spread states.
+  function bit number_given(gx_trie_node order[$], output string err);
+    gx_trie_node owner[int];
+    bit named[string];
+    int top = 0;
+    int lowest_other = sizes.states;
+    err = "";
+    accept_count = 0;
+    spread_count = 0;
+    spread_first = given_spread_first >= 0 ? given_spread_first : sizes.states;
+    if (spread_first > sizes.states) begin
+      err = $sformatf("SPREAD_FIRST %0d is past the %0d state numbers", spread_first, sizes.states);
+      return 0;
+    end
+
+    // Take each state's number
+    foreach (order[i]) begin
+      gx_trie_node n = order[i];
+      string prefix = prefix_of(n);
+      int number;
+      if (!given_numbers.exists(prefix)) begin
+        err = $sformatf("no number given for the state of prefix '%s'", prefix);
+        return 0;
+      end
+      number = given_numbers[prefix];
+      named[prefix] = 1;
+      if (number < 0 || number >= sizes.states) begin
+        err = $sformatf("state '%s' numbered %0d, outside 0 to %0d", prefix, number,
+                        sizes.states - 1);
+        return 0;
+      end
+      if (owner.exists(number)) begin
+        err = $sformatf("states '%s' and '%s' both numbered %0d", prefix_of(owner[number]), prefix,
+                        number);
+        return 0;
+      end
+      owner[number] = n;
+      n.number = number;
+      n.bank = sizes.bank_of(number);
+      n.spread = number >= spread_first;
+      spread_count += n.spread;
+      if (number + 1 > top) top = number + 1;
+      if (n.query_ids.size() > 0) begin
+        if (n.spread) begin
+          err = $sformatf("accepting state '%s' numbered %0d, at or above SPREAD_FIRST %0d",
+                          prefix, number, spread_first);
+          return 0;
+        end
+        if (number + 1 > accept_count) accept_count = number + 1;
+      end else if (number < lowest_other) begin
+        lowest_other = number;
+      end
+    end
+    foreach (given_numbers[prefix]) begin
+      if (!named.exists(prefix)) begin
+        err = $sformatf("number %0d given to prefix '%s', which no query holds",
+                        given_numbers[prefix], prefix);
+        return 0;
+      end
+    end
+    if (lowest_other < accept_count) begin
+      err = $sformatf("state '%s' accepts no query but is numbered %0d, below ACCEPT_COUNT %0d",
+                      prefix_of(owner[lowest_other]), lowest_other, accept_count);
+      return 0;
+    end
+
+    // Fill the table of states by number
+    by_number.delete();
+    repeat (top) by_number.push_back(null);
+    foreach (order[i]) by_number[order[i].number] = order[i];
     start_number = root.number;
     bank_states = new[sizes.nfa_banks];
     foreach (bank_states[b]) bank_states[b] = 0;
