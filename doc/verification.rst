@@ -222,6 +222,10 @@ Tests
      - Random query sets of ``//`` and ``*`` steps over a few names, with
        every state, some prefixes or only the wide keys spread, against nested
        runs of repeated names (below)
+   * - ``spread_order``
+     - A spread state's step right behind a step with wildcard probes in
+       another lane, on a fixed numbering in several pacings and lanes
+       (see Spread tokens and step order below)
    * - ``stress_end``
      - Random end tags, document ends, end-tag errors and resets in the end
        path (below)
@@ -309,7 +313,11 @@ partial image. A test can also ask for the states in trie order
 (``in_order``) or all in bank 0 (``one_lane``, with the numbers between them
 unused), and spread states then come last in the same order. A test can
 also name states to spread by their query prefix, or spread every state that
-accepts no query.
+accepts no query. It can also give every state its number by query prefix,
+with the first spread state, and give names their symbols. The compiler then
+refuses a map that misses a state, names a prefix the set does not hold,
+repeats a number or puts a state that accepts no query below an accepting
+one or an accepting state at or above ``SPREAD_FIRST``.
 
 The image simulator reads the image back through the specification's
 addressing, its own bank and home-bucket arithmetic included. A probe of a
@@ -403,6 +411,73 @@ at the checker's assertions, and ``top_spread_header_large`` misses four of
 them. The ninth passes every test and changes no probe, because a cancelled
 token writes no probe whatever its verdict says. These faults are not rows
 of the planted-fault table and are not run in CI.
+
+Spread tokens and step order
+----------------------------
+
+``spread_order`` (``dv/tb/gx_tests_spread_order.svh``) loads eleven queries
+with given symbols (``d`` 1, ``c`` 2, ``zz`` 3, ``p`` 4) and a given number
+for every state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - States
+     - Numbers
+   * - Accepting state of query ``i``, with ``ACCEPT_COUNT`` 11
+     - ``i``, for the queries ``/*//*[@p='EURO']``, ``/d/c//*[@p='EURO']``,
+       ``/*/c//*[@p='EURO']``, ``/d/*//*[@p='EURO']``, ``/*/*//*[@p='EURO']``,
+       ``/d/c/c//*[@p='EURO']``, ``/*/c/c//*[@p='EURO']``,
+       ``/d/*/c//*[@p='EURO']``, ``/*/*/c//*[@p='EURO']``,
+       ``/d/c/*//*[@p='EURO']`` and ``/d//c/zz``
+   * - Start state
+     - 130
+   * - After ``/d``, ``/*``, ``/d/c``, ``/*/c``, ``/d/*``, ``/*/*``,
+       ``/d/c/c``, ``/*/c/c``, ``/d/*/c``, ``/*/*/c``, ``/d/c/*``
+     - 20, 29, 38, 47, 50, 59, 68, 77, 86, 95, 98
+   * - Descendant states after ``/*``, ``/d/c``, ``/*/c``, ``/d/*``,
+       ``/*/*``, ``/d/c/c``, ``/*/c/c``, ``/d/*/c``, ``/*/*/c``, ``/d/c/*``
+       (bank 1)
+     - 145, 153, 161, 169, 177, 185, 193, 201, 209, 217
+   * - Descendant state after ``/d``, the only spread state
+     - 16000 and ``SPREAD_FIRST`` 16000 (large), 1664 (small)
+   * - After ``/d//c``
+     - 139
+
+It checks the image before it sends anything. Every state must be reached at
+its number through its parent's header or transitions, the ten descendant
+states must have header bits 2 to 0 set to 110 and the spread state 101, and
+``START_STATE``, ``ACCEPT_COUNT``, ``SPREAD_FIRST`` and the headers of the
+spread state and of the descendant state after ``/*/*/c`` are read back. It then sends
+``<d><c><c><c><c p='EURO'></c><c></c></c></c></c></d>`` and
+``<d><c p='EURO'/></d>`` back to back in whole beats, with ``tvalid`` and
+``m_axis_tready`` held high, and expects OK with IDs 0 to 9 and then OK with
+ID 0. The expected results are written in the test and compared with the
+model and the image simulator. The test replays the step rule on the image
+and fails when the first document holds no crowded crossing pair. Such a pair
+is two consecutive start tags in which the older step probes a header in
+one bank and the newer step holds a spread state of another bank whose header
+allows a probe, together with at least eight states of the first bank. Here
+``<c p='EURO'>`` makes ten wildcard probes in bank 1 and its sibling ``<c>``
+holds state 16000 with ten states of bank 1, so the spread state's token
+meets the older probes in lane 1 of the large build.
+
+The same two documents then run one byte a beat, a beat per tag, in random
+packings, as random beats with holes, empty beats and idle cycles under 40%
+output backpressure, and in whole beats under 70% output backpressure, each run
+followed by ``<d><c><zz/></c></d>`` (OK, ID 10). Six variants move the
+descendant states to banks 0, 2, 4, 5, 6 and 7 and the spread state to banks
+1, 0, 3, 4, 1 and 5 (state ``16000 + b``), and each runs in whole beats and
+as random beats under backpressure. The small build keeps every number but
+the spread state's, which is ``1664 + b``, so its two banks see one other
+arrangement and skip the rest. The case as numbered runs once more at the
+end. ``+GX_CASE=0`` runs only the case as numbered and ``+GX_CASE=n`` only
+variant ``n``.
+
+In ``make test TEST_ONLY=top_spread_order`` the large build checked 49
+documents in 11 s and the small build 24 in 4 s, every result agreed with the
+model and no assertion fired. Each case's first document held exactly one
+crowded crossing pair in the large build, ``<c p='EURO'>`` then ``<c>``.
 
 Latency and step checks
 -----------------------

@@ -21,5 +21,6 @@ package gx_tb_pkg;
   `include "gx_tests_probe_loop.svh"
   `include "gx_tests_spread.svh"
   `include "gx_tests_spread_random.svh"
+  `include "gx_tests_spread_order.svh"
   `include "gx_tests.svh"
 endpackage

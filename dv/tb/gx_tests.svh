@@ -75,6 +75,7 @@ class gx_tests;
       "stress_loop": gx_probe_loop_tests::start(env, name);
       "spread_header", "spread_dup": gx_spread_tests::start(env, name);
       "spread_random": gx_spread_random_tests::start(env, name);
+      "spread_order": gx_spread_order_tests::start(env, name);
       default: env.scoreboard.note_failure($sformatf("no test named %s", name));
     endcase
     env.finish();
