@@ -111,9 +111,10 @@ period other than the SDC's or a negative estimate.
 Synthesis gives two estimates of layout. The first is the worst of the paths
 that its estimate report lists, and the second is its own whole-design
 figure, which times every path with longer wires and less repair and is the
-stricter one. The whole block's worst path runs from a lane's output FIFO
-read pointer through the refill choice to the FIFO's count, and meets the
-clock with 2 ps to spare in the whole-design figure.
+stricter one. The whole block's worst path runs from the collector's
+accepted states (``gx_nfa_acc_states_s1``) to the step engine's idle
+register (``gx_nfa_idle``), and meets the clock with 18 ps to spare in the
+whole-design figure.
 
 Layout
 ------
@@ -124,7 +125,7 @@ Layout
 the large build at reduced sizes. The variant keeps the large build's
 structure (four bytes a cycle, eight NFA lanes and banks, words of eight
 states, eight dedup banks) and cuts the tables to the small build's sizes
-with 256 transition buckets a bank. It still has about 477,000 cells after
+with 256 transition buckets a bank. It still has about 485,000 cells after
 synthesis, so it is laid out unit by unit, as the flow does for a block past
 40,000 cells.
 

@@ -591,24 +591,24 @@ estimate to ``gx_nfa_large.estimate.rpt``, whose worst path
    * - Figure
      - Value
    * - Worst slack, layout estimate (``report_synth.py``)
-     - +13.4 ps
+     - +12.1 ps
    * - Whole design, synthesis's own note
-     - met with 13 ps to spare
+     - met with 12 ps to spare
    * - Worst slack, synthesis's own figure (ideal clock, wires by fan-out,
        before repair)
-     - -992 ps
+     - -1,043 ps
    * - Cells, registers
-     - 307,653, 55,719
+     - 308,570, 55,719
 
-Both estimates name the path from a lane's offer FIFO read pointer
-(``gx_nfa_of_rd_q``) through the refill choice to the FIFO's count
-(``gx_nfa_of_count_q``), and the next one runs from the issue stage's parent
-word through the hash of the next word into its bucket register
-(``gx_nfa_is_bkts_q``, +25 ps). The FIFO read pointer path is the next one to
-split, for example by choosing the refills one cycle ahead from the FIFO's
-registers. In the layout of the reduced-size variant (``make pnr
-PNR_BUILD=large_pnr PNR_UNITS=gx_nfa``) the unit meets setup at the slow
-corner by 28.8 ps.
+Both estimates name the path from the issue stage's parent word through the
+hash of the next word into its bucket register (``gx_nfa_is_bkts_q``), and
+the next one runs from a lane's offer FIFO read pointer (``gx_nfa_of_rd_q``)
+through the refill choice to the FIFO's count (``gx_nfa_of_count_q``,
++14.7 ps). These two are the next to split, the hash by taking it from the
+word one stage earlier and the FIFO path by choosing the refills one cycle
+ahead from the FIFO's registers. In the layout of the reduced-size variant
+(``make pnr PNR_BUILD=large_pnr PNR_UNITS=gx_nfa``) the unit meets setup at
+the slow corner by 87.3 ps.
 
 Work credits
 ~~~~~~~~~~~~
