@@ -404,6 +404,100 @@ them. The ninth passes every test and changes no probe, because a cancelled
 token writes no probe whatever its verdict says. These faults are not rows
 of the planted-fault table and are not run in CI.
 
+Step order in the lanes
+-----------------------
+
+Two steps can be in flight in the step engine, and the collector closes them
+in launch order. Both steps share each lane's issue queue and probe queue,
+which are FIFOs, so an entry of the older step that waits behind one of the newer
+step can wait for an output credit that only the older step's close returns.
+``gx_nfa_chk`` keeps the open steps in launch order from the engine's launch
+and close, rather than from the lanes' take-step input, which follows the
+collector's command. Its assertions check these rules:
+
+* A step closes only as the oldest open step (``close_in_launch_order``), and
+  launches only while a step is free (``launch_step_room``).
+* No lane's issue queue holds a state of the older step behind one of the
+  newer step, counting the states written in the cycle at its tail
+  (``iq_older_first``).
+* No lane's probe queue holds an entry of the older step behind one of the
+  newer step (``pq_older_first``). A header's probes written at R2 and a token
+  taken in the same cycle count at the tail in their write cycle, so the
+  assertion fails in the cycle that breaks the order. A header in R1 does not
+  count, because whether it writes probes is known only at R2.
+* One step never holds all four chain slots of a lane, counting its waiting
+  continuations and its reads in R1 and R2 (``chains_not_one_step``). A step's
+  new read issues only while none of its own continuations waits, and this
+  assertion checks that the other step is always left a slot.
+
+When a simulation ends the checker prints the cycles in which a token was
+ready while R1 held a header of the other step, the cycles in which a probe
+queue held entries of both steps, the most entries of the newer step queued
+behind the older one, and the most chain slots that one step held.
+
+The figures below were measured with the regression runner
+(``dv/regress.py``, which ``make test`` calls) on the lines of
+``dv/tests.list`` that ``make test TEST_ONLY='nfa_unit|top_spread|top_stream_dedup|top_loop_overlap|top_stress_loop|top_payment'``
+selects, in both builds, and on the mix rounds of ``stress_loop``
+(``+GX_TEST=stress_loop +GX_THEME=mix``) with seeds 2, 3, 6, 7, 8 and 9 in
+the large build, which are not lines of ``dv/tests.list``. No assertion
+fired, and every test passed or missed only the targets that
+``dv/known_failures.list`` gives it. The mix rounds miss the progress bound
+as ``top_stress_loop_large`` does. These are the large build's counts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Token met a header of the other step in R1 (cycles)
+     - Probe queue held both steps (cycles)
+     - Most newer-step entries behind the older step
+     - Most chain slots held by one step
+   * - ``nfa_unit_large``
+     - 58
+     - 872
+     - 6
+     - 3
+   * - ``top_spread_random_large``
+     - 292
+     - 14,377
+     - 6
+     - 2
+   * - ``top_spread_dup_large``
+     - 0
+     - 60
+     - 1
+     - 2
+   * - ``top_stress_loop_large``
+     - 19
+     - 2,006
+     - 2
+     - 3
+   * - ``stress_loop`` mix rounds, six seeds
+     - 1,075 to 4,574
+     - 1,402 to 4,027
+     - 2 to 4
+     - 3
+
+``top_spread_header_large``, ``top_stream_dedup_large``,
+``top_loop_overlap_large`` and ``top_payment_large`` never held both steps in
+a probe queue, and one step held at most 3 chain slots. The small build makes
+no tokens. Its probe queue held both steps in 43 cycles of
+``top_spread_random_small`` and 88 of ``top_stress_loop_small``, and one step
+held at most 3 chain slots.
+
+With the token's wait for a header of the other step in R1 taken out of a
+copy of the RTL, as a deliberate test fault that is not a row of the
+planted-fault table and is not run in CI, ``pq_older_first`` fails
+``nfa_unit_large`` and ``top_stress_loop_large``, whose results are still
+right, and all six mix seeds. In the mix seeds it first fails 199,977 to
+219,389 cycles before the testbench's watchdog stops the hung run.
+
+Under Verilator, ``python3 dv/coverage/run_coverage.py --only top_spread_dup
+--builds large`` compiles the checker, and ``top_spread_dup_large`` passes
+with the same counts as in the simulator. That run misses the coverage goals,
+which only the whole list of tests is meant to meet.
+
 Latency and step checks
 -----------------------
 

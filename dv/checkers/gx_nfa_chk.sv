@@ -569,6 +569,178 @@ module gx_nfa_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     gx_nfa_ae_valid && gx_nfa_ae_kind == AE_ACCEPT |-> !gx_nfa_idle);
 
+  // Step order in the lanes
+  // The open steps are kept in launch order from the engine's launch and close, because a
+  // lane's take-step input follows the collector's command, which need not be a step.
+  localparam CHAINS = 4;
+  int unsigned steps_open_q;
+  reg [STEP_W-1:0] step_order_q[0:NSTEP-1];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      steps_open_q <= 0;
+      for (int s = 0; s < NSTEP; s++) step_order_q[s] <= '0;
+    end else begin
+      int unsigned open;
+      reg [STEP_W-1:0] order[0:NSTEP-1];
+      open = steps_open_q;
+      for (int s = 0; s < NSTEP; s++) order[s] = step_order_q[s];
+
+      // Drop the closed step, then append the launched one
+      if (gx_nfa_step_close && open != 0) begin
+        for (int s = 0; s + 1 < NSTEP; s++) order[s] = order[s+1];
+        open--;
+      end
+      if (gx_nfa_launch && open < NSTEP) begin
+        order[open] = gx_nfa_launch_step;
+        open++;
+      end
+
+      steps_open_q <= open;
+      for (int s = 0; s < NSTEP; s++) step_order_q[s] <= order[s];
+    end
+  end
+  close_in_launch_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gx_nfa_step_close |-> steps_open_q != 0 && gx_nfa_take_step == step_order_q[0]);
+  launch_step_room :
+  assert property (@(posedge clk) disable iff (!rst_n) gx_nfa_launch |-> steps_open_q < NSTEP);
+
+  // Order counts of each lane for the closing line
+  int unsigned tk_meets_r1[0:LANES-1];
+  int unsigned pq_mixed[0:LANES-1];
+  int unsigned pq_newer_most[0:LANES-1];
+  int unsigned chains_most[0:LANES-1];
+
+  // Each lane's queues hold the open steps oldest first. The probe queue is read with the
+  // entries written this cycle at its tail, a header's probes at R2 and then a token, so that
+  // a probe of the older step that lands behind the newer step fails in its write cycle. A
+  // header in R1 is not counted, because whether it writes probes is read only at R2.
+  generate
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_order_chk
+      reg pq_disorder;
+      reg pq_both;
+      int unsigned pq_newer;
+      reg iq_disorder;
+      reg [NSTEP-1:0] chains_full;
+      int unsigned chains_held;
+      reg tk_behind;
+
+      always_comb begin
+        int highest;
+        int rank;
+        int unsigned count;
+        int unsigned held;
+        reg [STEP_W-1:0] step;
+        reg here;
+        reg older_seen;
+        step = '0;
+        held = 0;
+
+        // Rank the probe queue's entries and its two writes by step age
+        pq_disorder = 1'b0;
+        pq_newer = 0;
+        older_seen = 1'b0;
+        highest = -1;
+        count = g_lane[gl].u_lane.gx_nfa_pq_count_q;
+        for (int n = 0; n < PQ_DEPTH + 2; n++) begin
+          here = 1'b1;
+          if (n < count)
+            step = g_lane[gl].u_lane.gx_nfa_pq_q[(g_lane[gl].u_lane.gx_nfa_pq_rd_q+n)%PQ_DEPTH][STEP_W-1:0];
+          else if (n == PQ_DEPTH && g_lane[gl].u_lane.gx_nfa_pq_push)
+            step = g_lane[gl].u_lane.gx_nfa_r2_step;
+          else if (n == PQ_DEPTH + 1 && g_lane[gl].u_lane.gx_nfa_tk_take)
+            step = g_lane[gl].u_lane.gx_nfa_in_step;
+          else here = 1'b0;
+          rank = -1;
+          for (int s = NSTEP - 1; s >= 0; s--)
+          if (here && s < steps_open_q && step_order_q[s] == step) rank = s;
+          if (rank >= 0) begin
+            if (rank < highest) pq_disorder = 1'b1;
+            if (rank > highest) highest = rank;
+            if (rank == 0) older_seen = 1'b1;
+            if (rank > 0 && n < count) pq_newer++;
+          end
+        end
+        pq_both = older_seen && pq_newer != 0;
+
+        // Rank the issue queue's entries and the states written this cycle
+        iq_disorder = 1'b0;
+        highest = -1;
+        count = g_lane[gl].u_lane.gx_nfa_iq_count_q;
+        for (int n = 0; n < IQ_DEPTH + 1; n++) begin
+          here = 1'b1;
+          if (n < count)
+            step = g_lane[gl].u_lane.u_iq.gx_nfa_iq_step_q[(g_lane[gl].u_lane.u_iq.gx_nfa_iq_rd_q+n)%IQ_DEPTH];
+          else if (n == IQ_DEPTH && g_lane[gl].u_lane.gx_nfa_iq_push &&
+                   g_lane[gl].u_lane.u_iq.gx_nfa_iq_n != 0)
+            step = g_lane[gl].u_lane.gx_nfa_iq_step;
+          else here = 1'b0;
+          rank = -1;
+          for (int s = NSTEP - 1; s >= 0; s--)
+          if (here && s < steps_open_q && step_order_q[s] == step) rank = s;
+          if (rank >= 0) begin
+            if (rank < highest) iq_disorder = 1'b1;
+            if (rank > highest) highest = rank;
+          end
+        end
+
+        // Count each step's chain slots: waiting continuations and reads in R1 and R2
+        chains_full = '0;
+        chains_held = 0;
+        for (int s = 0; s < NSTEP; s++) begin
+          held = 0;
+          for (int c = 0; c < CHAINS; c++)
+          if (g_lane[gl].u_lane.gx_nfa_cs_v_q[c] && g_lane[gl].u_lane.gx_nfa_cs_step_q[c] == s)
+            held++;
+          if (g_lane[gl].u_lane.gx_nfa_r1_v && g_lane[gl].u_lane.gx_nfa_r1_step == s) held++;
+          if (g_lane[gl].u_lane.gx_nfa_r2_v && g_lane[gl].u_lane.gx_nfa_r2_step == s) held++;
+          if (held >= CHAINS) chains_full[s] = 1'b1;
+          if (held > chains_held) chains_held = held;
+        end
+
+        // Note a token that is ready while R1 holds a header of the other step
+        tk_behind = g_lane[gl].u_lane.gx_nfa_in_other &&
+            g_lane[gl].u_lane.gx_nfa_iq_count_q != 0 && g_lane[gl].u_lane.gx_nfa_in_settled &&
+            g_lane[gl].u_lane.gx_nfa_in_room && g_lane[gl].u_lane.gx_nfa_r1_v &&
+            g_lane[gl].u_lane.gx_nfa_r1_hdr &&
+            g_lane[gl].u_lane.gx_nfa_r1_step != g_lane[gl].u_lane.gx_nfa_in_step;
+      end
+
+      pq_older_first :
+      assert property (@(posedge clk) disable iff (!rst_n) !pq_disorder);
+      iq_older_first :
+      assert property (@(posedge clk) disable iff (!rst_n) !iq_disorder);
+      chains_not_one_step :
+      assert property (@(posedge clk) disable iff (!rst_n) chains_full == '0);
+
+      always @(posedge clk)
+      if (rst_n) begin
+        if (tk_behind) tk_meets_r1[gl]++;
+        if (pq_both) begin
+          pq_mixed[gl]++;
+          if (pq_newer > pq_newer_most[gl]) pq_newer_most[gl] = pq_newer;
+        end
+        if (chains_held > chains_most[gl]) chains_most[gl] = chains_held;
+      end
+    end
+  endgenerate
+
+  final begin
+    int unsigned met, mixed, newer, chains;
+    met = 0;
+    mixed = 0;
+    newer = 0;
+    chains = 0;
+    for (int l = 0; l < LANES; l++) begin
+      met += tk_meets_r1[l];
+      mixed += pq_mixed[l];
+      if (pq_newer_most[l] > newer) newer = pq_newer_most[l];
+      if (chains_most[l] > chains) chains = chains_most[l];
+    end
+    $display("gx_nfa step order: a token met a header of the other step in R1 in %0d cycles, a probe queue held both steps in %0d, most newer-step entries behind the older step %0d, most chain slots held by one step %0d of %0d",
+             met, mixed, newer, chains, CHAINS);
+  end
+
   // Step timer. A step starts when its first parent state enters a lane's header read, or
   // when its issue finishes for an empty parent set, and for a first child no earlier than
   // its parent's close. It ends when it resolves, at its close or on the stack's commit
