@@ -891,9 +891,10 @@ class gx_probe_loop_tests extends gx_loop_tests;
       theme_rounds[theme]++;
       if (theme == "limits") limit_round();
       else random_round();
-      $display("[%0d] round %0d %s: %0d documents, %0d passed, %0d failed so far; largest parent set %0d, next set %0d, most duplicates in a step %0d",
+      $display("[%0d] round %0d %s: %0d documents, %0d passed, %0d failed so far; largest parent set %0d, next set %0d, most duplicates in a step %0d, %0d steps late",
                env.ctl.cycle, rounds, theme, docs_sent, env.scoreboard.passed,
-               env.scoreboard.failed, largest_parent, largest_next, most_duplicates);
+               env.scoreboard.failed, largest_parent, largest_next, most_duplicates,
+               env.steps_late);
     end
     summary();
   endtask
