@@ -491,9 +491,10 @@ limit and 32 attributes. The states are numbered ``spread``, ``in_order`` or
 ``one_lane`` at random. Every result is compared with the model and the
 image simulator, and the documents whose result is OK run under the step
 check of the ``loop_*`` tests. The test prints the parent and next set sizes,
-the active-state entries and the targets that dedup removes. It replays the
-reduced failures in ``dv/tests/cases/stress_loop`` first, in name order, so
-that a file can follow the document that it needs ahead of it, and
+the active-state entries, the targets that dedup removes and, after each
+round, the late steps counted so far. It replays the reduced failures in
+``dv/tests/cases/stress_loop`` first, in name order, so that a file can
+follow the document that it needs ahead of it, and
 ``GX_DUMP_DIR`` writes every document it sends as a case file. ``GX_SETS``
 sets the rounds (16), ``GX_DOCS`` the documents of a random round (16),
 ``GX_THEME`` holds every round to one kind and ``GX_DIRECTED=0`` skips the
@@ -513,6 +514,25 @@ cases hold the documents of two faults that are now mended: a query reported
 after an ACTIVE overflow for a start tag of the next document
 (``loop_after_active_*``) and a large-build stall on a well-formed document
 (``loop_hang_in_order_large``).
+
+Six more entries run the large build's mix rounds alone
+(``+GX_THEME=mix``) on seeds 2, 3, 6, 7, 8 and 9, eight rounds each
+(``+GX_SETS=8``), after the replay of the reduced cases
+(``top_stress_mix_s2_large`` to ``top_stress_mix_s9_large``). Their rounds
+load 65 to 390 queries with up to three spread states each. These are the
+seeds on which a probe-queue ordering fault of the step engine once stopped
+the large build at the cycle watchdog, in round 0 (seeds 6 and 8), 1 (seed
+2), 4 (seeds 7 and 9) or 5 (seed 3) as the test counts them, so every seed
+runs at least two rounds past that point. Each entry must run to its end with
+every result equal to the model's.
+
+In ``make test TEST_ONLY=top_stress_mix`` the six entries sent 929 random
+documents against 11,514 queries in 48 rounds, with parent sets of up to 253
+states and up to 102 duplicates in one step, and every result agreed with the
+model. The runs took 36 to 45 s each and 5.5 minutes of CPU together. Seed 2
+met the progress bound on every step. The other five miss it, almost only in
+rounds whose states are numbered ``one_lane``, as listed in
+``dv/known_failures.list``.
 
 Ingress and drain
 -----------------
