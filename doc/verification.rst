@@ -511,11 +511,13 @@ queue held entries of both steps, the most entries of the newer step queued
 behind the older one, and the most chain slots that one step held.
 
 The figures below were measured with the regression runner
-(``dv/regress.py``, which ``make test`` calls) on the lines of
-``dv/tests.list`` that ``make test TEST_ONLY='nfa_unit|top_spread|top_stream_dedup|top_loop_overlap|top_stress_loop|top_payment'``
-selects, in both builds, and on the mix rounds of ``stress_loop``
-(``+GX_TEST=stress_loop +GX_THEME=mix``) with seeds 2, 3, 6, 7, 8 and 9 in
-the large build, which are not lines of ``dv/tests.list``. No assertion
+(``dv/regress.py``, which ``make test`` calls) on the ``nfa_unit``,
+``top_spread_header``, ``top_spread_dup``, ``top_spread_random``,
+``top_stream_dedup``, ``top_loop_overlap``, ``top_stress_loop`` and
+``top_payment`` lines of ``dv/tests.list`` in both builds, and on the mix
+rounds of ``stress_loop`` (``+GX_TEST=stress_loop +GX_THEME=mix``) with seeds
+2, 3, 6, 7, 8 and 9 in the large build, 16 rounds each where the
+``top_stress_mix`` lines run eight. No assertion
 fired, and every test passed or missed only the targets that
 ``dv/known_failures.list`` gives it. The mix rounds miss the progress bound
 as ``top_stress_loop_large`` does. These are the large build's counts:
@@ -688,11 +690,12 @@ Six more entries run the large build's mix rounds alone
 (``+GX_THEME=mix``) on seeds 2, 3, 6, 7, 8 and 9, eight rounds each
 (``+GX_SETS=8``), after the replay of the reduced cases
 (``top_stress_mix_s2_large`` to ``top_stress_mix_s9_large``). Their rounds
-load 65 to 390 queries with up to three spread states each. These are the
-seeds on which a probe-queue ordering fault of the step engine once stopped
-the large build at the cycle watchdog, in round 0 (seeds 6 and 8), 1 (seed
-2), 4 (seeds 7 and 9) or 5 (seed 3) as the test counts them, so every seed
-runs at least two rounds past that point. Each entry must run to its end with
+load 65 to 390 queries with up to three spread states each. With the
+token's wait for a header of the other step in R1 taken out of a copy of the
+RTL (a deliberate test fault, not run in CI), each of these seeds stops the
+large build at the cycle watchdog, in round 0 (seeds 6 and 8), 1 (seed 2),
+4 (seeds 7 and 9) or 5 (seed 3) as the test counts them, so every seed runs
+at least two rounds past that point. Each entry must run to its end with
 every result equal to the model's.
 
 In ``make test TEST_ONLY=top_stress_mix`` the six entries sent 929 random
