@@ -390,9 +390,9 @@ model and no assertion fired. In the large build, ``spread_dup`` checked 500
 documents, and its lanes took 18,550 verdicts, 355 of them from a FIFO that
 held them. ``spread_random`` checked 60 documents, 4,353 of whose 6,078 steps
 met a doubled spread state (3,445 of them first children that streamed it),
-and its lanes took 218,631 verdicts, 30,720 from a FIFO that held them and
-1,376 of those while another one arrived, with at most 3 in one FIFO.
-``nfa_unit_large`` took 7,042 verdicts, 1,094 of them queued, with at most 4
+and its lanes took 218,638 verdicts, 30,546 from a FIFO that held them and
+1,543 of those while another one arrived, with at most 3 in one FIFO.
+``nfa_unit_large`` took 7,994 verdicts, 1,238 of them queued, with at most 4
 in one FIFO. Before the checker kept a verdict per occurrence, the large
 build's ``spread_dup`` failed with 220 ``spread_probe_allowed`` and 15
 ``spread_token_follows_owner`` failures, and ``spread_random`` with 605 and
@@ -531,8 +531,8 @@ as ``top_stress_loop_large`` does. These are the large build's counts:
      - Most newer-step entries behind the older step
      - Most chain slots held by one step
    * - ``nfa_unit_large``
-     - 58
-     - 872
+     - 215
+     - 1,031
      - 6
      - 3
    * - ``top_spread_random_large``
