@@ -7,7 +7,7 @@ change to eight lanes in the large build was reviewed once more with the unit
 documents of the NFA, stack and result units (rows R16 to R19), and the
 second revision of the step loop in the same way (rows R20 to R24). Rows
 R25 and R26 are faults that the random stress test of the step loop found
-later, and rows R27 to R32 faults found later in the design, its layout, its
+later, and rows R27 to R33 faults found later in the design, its layout, its
 measurements and its bound checkers, all kept in the same form. Each row
 gives the failing case, its severity, the fix now in the design or its
 testbench, and the test or run that covers it. The tests are named as
@@ -382,3 +382,19 @@ target.
        published, each token takes the oldest, and each lane's FIFO count is
        compared with the verdicts published to it and not yet taken
      - ``top_spread_dup_*``, ``top_spread_random_*`` and ``nfa_unit_*``
+   * - R33
+     - In a lane of the large build, a spread state's token of the newer step
+       taken while R1 holds a header of the older step: the token is written
+       into the probe queue at once and the header's wildcard probe two
+       cycles later at R2, behind it. The token's probe waits for an output
+       credit of the newer step, which the collector returns only after the
+       older step closes, and the older step waits for its probe, so the
+       block takes the document and never sends its result
+     - high
+     - A token waits while R1 holds a header of the other step. The probe
+       queue is written only at R2 and by the token take, both in
+       issue-queue order, which is step order, so no entry of the older step
+       can then stand behind one of the newer step
+     - ``top_spread_order_*``, ``top_stress_mix_s*_large``, ``nfa_unit_large``
+       (crossing cases), the bound checker's ``pq_older_first``,
+       ``iq_older_first`` and ``chains_not_one_step``
