@@ -742,13 +742,20 @@ Proofs, coverage and planted faults
 -----------------------------------
 
 ``make formal`` proves properties of gx_ing, gx_lex, gx_sym, gx_nfa, gx_stk
-and gx_csr at the small build's sizes, and the same properties run as concurrent
+and gx_csr at the small build's sizes, and of one gx_nfa lane at the large
+build's, and the same properties run as concurrent
 assertions with the unit tests. The gx_sym proofs cover the tag stack (push
 and pop against the token stream, depth zero at every document end, and the
 end tag compared with the identity its start tag pushed). The gx_nfa proofs
 are written against the unit's ports, with ``gx_stk`` and the table memories
 replaced by free inputs, and cover the order in which steps resolve, the
-credit of every start tag and the first exception of a document. The runner
+credit of every start tag and the first exception of a document. In the
+large build's lane, spread states of other lanes reach the probe queue as
+tokens, and the gx_nfa_lane proofs show to 12 cycles that
+no entry of the older step in flight waits in the probe queue behind an
+entry of the newer step, and without a bound that one step never holds
+every chain slot. The unit test checks the same properties in all eight
+lanes. The runner
 proves every ``.sby`` file in ``dv/formal`` in parallel, and
 ``dv/formal/README.rst`` gives each proof's mode, depth, run time and
 assumptions.

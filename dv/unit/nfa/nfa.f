@@ -18,3 +18,4 @@ dv/checkers/gx_nfa_chk.sv
 dv/checkers/gx_stk_chk.sv
 dv/unit/nfa/tb_gx_nfa.sv
 dv/formal/gx_nfa_props_sva.sv
+dv/formal/gx_nfa_lane_props_sva.sv
