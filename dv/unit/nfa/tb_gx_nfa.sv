@@ -2154,8 +2154,8 @@ module tb_gx_nfa;
     return 144 + lane + 8 * index;
   endfunction
 
-  function automatic void cross_image(input int lanes[$], input int per_lane, input bit own,
-                                      input bit dup, input bit plain, output int root_preds[$]);
+  task automatic cross_image(input int lanes[$], input int per_lane, input bit own,
+                             input bit dup, input bit plain, output int root_preds[$]);
     int spread = GX_LANES > 1 ? CROSS_X_LARGE : CROSS_X_SMALL;
     int targets[$];
     new_image(130, 11);
@@ -2195,7 +2195,7 @@ module tb_gx_nfa;
       add_trans(130, SYM_D_NAME, pkey, targets[k], k + 1 < targets.size() ? targets[k+1] : 0);
       if (k != 0) root_preds.push_back(pkey);
     end
-  endfunction
+  endtask
 
   // One document of the crossing image: the first child <c> and its sibling, whose first
   // tag event comes delay cycles after the first child's end
